@@ -17,6 +17,14 @@ package bnl_ref_model;
   localparam int PortHost = 3;
   localparam realtime CloseCopies = 200.0;  // ns between copies whose order is open
 
+  // LINE RATE AND ADMISSION ALLOWANCES
+  localparam realtime ByteTime = 0.8;  // ns at 10 Gb/s
+  localparam int WireOverhead = 20;  // preamble, delimiter and the 12-byte average gap
+  localparam real ClockTolerance = 100.0e-6;
+  localparam realtime LateAdmission = 96 * 6.4;  // ns from last word in to admission
+  localparam int FramesPastQueues = 4;  // reader, prefetch, editor and transmit FIFO
+  localparam int FramesPerHigherClass = 2;  // waiting in each class served first
+
   typedef struct {
     int min_count;
     int max_count;
@@ -536,6 +544,34 @@ package bnl_ref_model;
           fail($sformatf("host frame trailer flag %0d", first_user[3]));
         end
       end
+    endfunction
+
+    // OVERSUBSCRIBED LAN
+    // Frames of one wire length offered to a LAN faster than its line rate,
+    // from the start of its first frame (first_out) until the last one is in
+    // (last_in). The LAN sends back to back at the line rate once two frames
+    // have gone, and every frame it admitted and has not yet sent waits in the
+    // queue of the lowest class (up to its threshold in frames of
+    // cells_per_frame cells), in a higher class or past the queues. The last
+    // admission may come LateAdmission after the last word. The refusals
+    // then lie in the range returned.
+    function void oversubscribed_drops(int offered, realtime first_out, realtime last_in,
+                                       int wire_bytes, int lowest_threshold, int cells_per_frame,
+                                       int higher_classes, output int low, output int high);
+      realtime frame_time;
+      realtime window;
+      int sent_min;
+      int sent_max;
+      int queued_max;
+      frame_time = realtime'(wire_bytes + WireOverhead) * ByteTime;
+      window = last_in - first_out;
+      sent_min = int'($floor(window * (1.0 - ClockTolerance) / frame_time)) - 2;
+      sent_max = int'($ceil((window + LateAdmission) * (1.0 + ClockTolerance) / frame_time)) + 1;
+      queued_max = lowest_threshold / cells_per_frame + FramesPerHigherClass * higher_classes +
+          FramesPastQueues;
+      high = offered - sent_min;
+      low = offered - sent_max - queued_max;
+      if (low < 0) low = 0;
     endfunction
 
     // END OF TEST

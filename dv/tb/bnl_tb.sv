@@ -1319,9 +1319,10 @@ module bnl_tb;
     end
   endtask
 
-  // RECOVERY, TIME AND SUPERVISION TESTS
+  // RECOVERY, CONTROL AND EGRESS TESTS
   `include "bnl_tb_recovery.svh"
   `include "bnl_tb_control.svh"
+  `include "bnl_tb_egress.svh"
 
   task automatic run_test(string name);
     case (name)
@@ -1368,6 +1369,8 @@ module bnl_tb;
       "top_round_robin": test_round_robin();
       "top_table_done_irq": test_table_done_irq();
       "top_bus_reset_idle_host": test_bus_reset_idle_host();
+      "top_egress_link_drop": test_egress_link_drop();
+      "top_oversubscribed": test_oversubscribed();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

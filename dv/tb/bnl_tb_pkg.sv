@@ -49,6 +49,19 @@ package bnl_tb_pkg;
     return 1;
   endfunction
 
+  // The FCS is the bitwise inverse of the one the bytes before it need.
+  function automatic bit fcs_stomped(byte_q_t framed);
+    byte_q_t data;
+    logic [31:0] fcs;
+    if (framed.size() < 5) return 0;
+    data = framed[0:framed.size()-5];
+    fcs  = ~crc32(data);
+    for (int i = 0; i < 4; i++) begin
+      if (framed[framed.size()-4+i] !== fcs[8*i+:8]) return 0;
+    end
+    return 1;
+  endfunction
+
   function automatic byte_q_t strip_fcs(byte_q_t framed);
     if (framed.size() < 4) return framed;
     return framed[0:framed.size()-5];
@@ -322,6 +335,7 @@ package bnl_tb_pkg;
     bit start_lane4;
     bit sent;
     bit fcs_ok;
+    bit fcs_stomped;  // FCS is the inverse of the good one
     bit code_error;
     bit preamble_ok;
     bit tolerant;  // the reference model may see this frame lost or repeated

@@ -23,6 +23,9 @@ module bnl_xgmii_monitor (
   } rx_state_e;
 
   xgmii_item frames[$];
+  xgmii_item bad_items[$];  // every frame with a bad FCS, preamble or character
+  xgmii_item log[$];  // every frame while keep_log is set
+  bit keep_log = 0;
   xgmii_item current;
   byte_q_t empty;
   rx_state_e state = RX_IDLE;
@@ -32,6 +35,7 @@ module bnl_xgmii_monitor (
   longint bad_frames = 0;
   longint fault_words = 0;
   longint remote_fault_words = 0;
+  longint first_remote_fault_cycle = -1;
   int gap = 1000;
   int min_gap = 1000;  // idle bytes between frames, terminate included
   bit check_gap = 1;
@@ -42,13 +46,23 @@ module bnl_xgmii_monitor (
     return state == RX_IDLE;
   endfunction
 
+  // Bytes of the frame on the wire so far, or -1 between frames.
+  function automatic int bytes_in_frame();
+    return state == RX_DATA ? current.data.size() : -1;
+  endfunction
+
   function automatic void finish(bit code_error);
     current.end_time = $realtime;
     current.end_cycle = cycle;
     current.code_error = code_error;
     current.fcs_ok = fcs_good(current.data);
-    if (!current.fcs_ok || code_error || !current.preamble_ok) bad_frames++;
+    current.fcs_stomped = fcs_stomped(current.data);
+    if (!current.fcs_ok || code_error || !current.preamble_ok) begin
+      bad_frames++;
+      bad_items.push_back(current);
+    end
     frames.push_back(current);
+    if (keep_log) log.push_back(current);
     frames_seen++;
     current = null;
   endfunction
@@ -57,9 +71,15 @@ module bnl_xgmii_monitor (
     logic [7:0] value;
     logic ctl;
     if (armed && $isunknown({xgmii_d, xgmii_c})) unknown_words++;
-    if (xgmii_c[0] && xgmii_d[7:0] == CharSequence) begin
+    // sequence ordered sets in either column
+    if ((xgmii_c[0] && xgmii_d[7:0] == CharSequence) ||
+        (xgmii_c[4] && xgmii_d[39:32] == CharSequence)) begin
       fault_words++;
-      if (xgmii_d[31:8] == 24'h02_0000) remote_fault_words++;
+      if ((xgmii_c[0] && xgmii_d[31:0] == 32'h0200_009C) ||
+          (xgmii_c[4] && xgmii_d[63:32] == 32'h0200_009C)) begin
+        remote_fault_words++;
+        if (first_remote_fault_cycle < 0) first_remote_fault_cycle = cycle;
+      end
     end
     for (int lane = 0; lane < 8; lane++) begin
       value = xgmii_d[8*lane+:8];
