@@ -9,6 +9,9 @@ the test or run that covers it. The named tests are in the repository, and
 their results are those of the regression, not of this table. A part marked
 "not yet written" has no test yet, and its row is not closed.
 
+Rows from DR-23 on were found after the RTL was written, while top-level
+tests were written from the interface note.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 34 8 30 22
@@ -209,3 +212,29 @@ their results are those of the regression, not of this table. A part marked
      - ``cdc_fifo_fast_write``, ``cdc_fifo_fast_read``,
        ``cdc_fifo_near_equal``, ``cdc_fifo_core_pair`` and their four
        ``cdc_fifo_jitter_*`` forms
+   * - DR-23
+     - LAN A receives local fault while it sends a 1,502-byte frame. The
+       interface note said only that the frame ends "at that point" with a
+       stomped FCS, so neither where the cut falls, nor what follows the
+       FCS, nor whether the rest is sent again when the link returns could
+       be checked at the pins.
+     - medium
+     - The interface note gives the bytes on the wire: the leading bytes
+       unchanged, the inverted CRC of those bytes, a terminate at most 16
+       port cycles after the fourth fault sequence, then remote fault. The
+       rest is dropped, and the queue is flushed.
+     - ``top_egress_link_drop``
+   * - DR-24
+     - The interlink sends 64-byte frames at line rate in PCP 0, 3 and 6,
+       so each LAN gets 90 byte times of work for every 84 that arrive. At
+       the reset scheduling only the top class is strict, and three loaded
+       classes with weight 1 get a third of the LAN each. Classes 3 and 6
+       are each offered 36% of it, so their queues grow and are refused at
+       their thresholds, and drops do not fall in the lowest class alone.
+       With the reset boundary, ``top_oversubscribed`` saw class 3 and 6
+       frames wait 206 frame times.
+     - medium
+     - The interface note states when an oversubscribed LAN drops from its
+       lowest loaded class alone: every loaded class above it strict, or
+       given a round-robin share that covers its load.
+     - ``top_oversubscribed``, with every LAN class strict

@@ -378,10 +378,27 @@ wire.
 A frame that the core marks in error (an uncorrectable buffer word, see
 `Errors and recovery`_) ends at that point with a stomped FCS, which is the
 bitwise inverse of the CRC of the bytes sent, so any receiver rejects it.
-A link fault that arrives in mid-frame ends the frame the same way, and the
-rest of the frame is dropped. Both are counted in ``MIB_TX_STOMPED``. A frame
-sent whole with a correct FCS is counted in ``MIB_TX_FRAMES`` and
+A frame sent whole with a correct FCS is counted in ``MIB_TX_FRAMES`` and
 ``MIB_TX_OCTETS``.
+
+A link fault cuts the frame being sent in the same way. The fault counts
+from the receive word that holds the fourth fault sequence of the run
+(clause 46.3.4) on the port's own receive pins. After the start, preamble
+and delimiter, the wire then shows:
+
+- the leading bytes of the frame, unchanged;
+- four bytes holding the bitwise inverse of the CRC of those bytes;
+- the terminate character, at most 16 port cycles after that receive word;
+- remote fault sequences (idle for a remote fault) from a later column on,
+  for as long as the fault lasts.
+
+A frame that would have ended within those 16 port cycles may be sent whole
+instead. The rest of a cut frame is dropped and is not sent again when the
+link returns. Both kinds of cut frame are counted in ``MIB_TX_STOMPED``, and
+a frame cut by a link fault is counted in ``MIB_FLUSHED`` as well when its
+last word had not reached the editor. The frames queued for the port are
+flushed, and frames that arrive while the link is down are refused (see
+`Admission`_).
 
 Host port frames
 ----------------
@@ -606,9 +623,15 @@ that class it has admitted and not yet handed to its reader, flushed or
 dropped. A frame of *n* cells in class *c* is admitted to destination port
 *d* when port *d* is usable (enabled, out of reset, link up) and the cells
 queued in class *c* at port *d* plus *n* do not exceed ``THRESHOLD[d][c]``.
-The scheduler serves the higher classes first and the thresholds rise with
-the class, so a congested port refuses its lowest class first. A LAN
-oversubscribed by trailer overhead therefore drops from its lowest class.
+Under strict priority the scheduler serves the higher classes first, and the
+thresholds rise with the class, so a congested port refuses its lowest
+class first. A LAN oversubscribed by trailer overhead therefore drops from
+its lowest loaded class alone when every loaded class above it is strict
+(``STRICT_BOUNDARY`` at or below it) or gets a round-robin share at least
+equal to its load. At the reset values only the top class is strict, and
+loaded classes below it with equal weights share the LAN equally, so a
+class offered more than its share is refused as well once its queue
+reaches its threshold.
 
 A refused destination is counted in ``MIB_ADMIT_DROP_CLASS0 + c`` of port
 *d*, including refusals because the port's link is down. A frame that no
