@@ -10,7 +10,21 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 PASS_MARK = "BNL_TEST_PASS"
-TOP_LEVEL_PREFIX = ["-f", "rtl/build/default.f", "-f", "rtl/bnl_checkers.f"]
+
+
+def top_level_sources(unit):
+    """A top-level folder's name picks its build: dv/top runs rtl/build/default.f and
+    dv/top_NAME runs rtl/build/NAME.f, each with the bound checkers."""
+    if unit == "top":
+        build = "default"
+    elif unit.startswith("top_"):
+        build = unit[len("top_"):]
+    else:
+        return []
+    build_list = os.path.join("rtl", "build", build + ".f")
+    if not os.path.exists(os.path.join(ROOT, build_list)):
+        sys.exit(f"dv/{unit}: no build list {build_list}")
+    return ["-f", build_list, "-f", "rtl/bnl_checkers.f"]
 
 
 def read_tests(selection, units):
@@ -19,6 +33,7 @@ def read_tests(selection, units):
         unit = os.path.basename(os.path.dirname(listing))
         if units and unit not in units:
             continue
+        top_level_sources(unit)
         with open(listing) as handle:
             for number, line in enumerate(handle, 1):
                 line = line.split("#", 1)[0].strip()
@@ -50,7 +65,7 @@ def read_known_failures():
 
 def run_one(test, build_dir, timeout, elab_first):
     log_path = os.path.join(build_dir, test["name"] + ".log")
-    sources = TOP_LEVEL_PREFIX if test["unit"] == "top" else []
+    sources = top_level_sources(test["unit"])
     sources = sources + ["-f", test["file_list"], "--top", test["top"]]
     started = time.time()
     if elab_first:
