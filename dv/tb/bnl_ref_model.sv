@@ -65,6 +65,7 @@ package bnl_ref_model;
     int out_of_window = 0;
     int discards = 0;
     bit check_counters = 1;
+    bit evictions_possible = 0;  // the box may have evicted the entry a copy hits here
     longint mib_low[int];  // counters the box must show at least
     longint mib_high[int];  // and at most
     expect_t expected[4][logic [63:0]];
@@ -282,7 +283,7 @@ package bnl_ref_model;
           // copies that end close together may reach the table in either
           // order, so only their sum is certain
           bit close;
-          close = $realtime - drop_time[entry_key] < CloseCopies;
+          close = $realtime - drop_time[entry_key] < CloseCopies || evictions_possible;
           void'(drop_table.delete(entry_key));
           other_lan_discards++;
           if (close) begin
@@ -574,6 +575,11 @@ package bnl_ref_model;
       if (low < 0) low = 0;
     endfunction
 
+    // Inserting more live drop entries than the table holds evicts the rest.
+    function int forced_evictions(int live_entries);
+      return live_entries > DropEntries ? live_entries - DropEntries : 0;
+    endfunction
+
     // END OF TEST
     // Returns the interlink deliveries beyond the one each unique frame
     // is allowed. The caller compares them with the counted causes.
@@ -601,6 +607,10 @@ package bnl_ref_model;
           end
           if (port == PortInterlink && entry.got > entry.max_count) begin
             excess += entry.got - entry.max_count;
+            if (entry.got > entry.max_count + 1) begin
+              fail($sformatf("interlink delivered a frame %0d times: %s", entry.got,
+                             description[digest_value]));
+            end
           end
         end while (expected[port].next(
             digest_value

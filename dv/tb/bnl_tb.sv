@@ -617,8 +617,10 @@ module bnl_tb;
     return {ports[index/MibPerPort], " ", port_id.name()};
   endfunction
 
-  // Compares every counter the model predicted with the box.
-  task automatic check_counters();
+  // Compares every counter the model predicted with the box. Each copy the
+  // model discards is either discarded by the box or one of the excess
+  // interlink deliveries.
+  task automatic check_counters(int excess);
     int index;
     longint unsigned value;
     int checked;
@@ -652,11 +654,12 @@ module bnl_tb;
       longint unsigned discard_b;
       read_mib(NumPorts * MibPerPort + int'(MIB_DUP_DISCARD_A), discard_a);
       read_mib(NumPorts * MibPerPort + int'(MIB_DUP_DISCARD_B), discard_b);
-      if (longint'(discard_a + discard_b) != model.other_lan_discards) begin
+      if (longint'(discard_a + discard_b) + longint'(excess) != model.other_lan_discards) begin
         tb_fail($sformatf(
-                "duplicates discarded %0d + %0d, model %0d",
+                "duplicates discarded %0d + %0d with %0d excess deliveries, model %0d",
                 discard_a,
                 discard_b,
+                excess,
                 model.other_lan_discards
                 ));
       end
@@ -696,7 +699,7 @@ module bnl_tb;
       tb_fail($sformatf("%0d drop-table evictions counted", evictions));
     end
 
-    if (model.check_counters) check_counters();
+    if (model.check_counters) check_counters(excess);
 
     // every cell must come back once the box is empty
     reg_read(RegFreeCells, cells);
@@ -1371,6 +1374,7 @@ module bnl_tb;
       "top_bus_reset_idle_host": test_bus_reset_idle_host();
       "top_egress_link_drop": test_egress_link_drop();
       "top_oversubscribed": test_oversubscribed();
+      "top_skew_evict": test_skew_evict();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

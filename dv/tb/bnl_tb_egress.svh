@@ -1,4 +1,4 @@
-// Egress tests of the top-level testbench: link drops and oversubscription.
+// Egress and table-size tests of the top-level testbench.
 
 // LOCAL FAULT AT THE LAN A RECEIVE PINS
 // Monitor cycle of the word that holds the fourth local fault sequence of a
@@ -398,4 +398,41 @@ task automatic test_oversubscribed();
               "%s: the lowest class never built a backlog, longest wait %.1f", name, worst[0]));
     end
   end
+endtask
+
+// SKEW BEYOND THE DROP TABLE
+// LAN A sends twice as many frames as the drop table holds before LAN B
+// sends its copies, both at line rate, so live entries must be evicted. A
+// copy whose entry was evicted may reach the interlink a second time but
+// never a third, and every second delivery must be matched by a counted
+// eviction (checked at the end of the test). LAN A stops before LAN B
+// starts, because the second deliveries would otherwise take the interlink
+// past its line rate.
+task automatic test_skew_evict();
+  int skew;
+  int frames;
+  int forced;
+  longint unsigned evictions;
+
+  skew   = 2 * DropEntries;
+  frames = skew;
+  void'($value$plusargs("skew=%d", skew));
+  void'($value$plusargs("frames=%d", frames));
+  forced = model.forced_evictions(skew);
+  if (forced == 0) tb_fail($sformatf("a skew of %0d fits the drop table", skew));
+
+  step("LAN A leads beyond the drop table");
+  model.evictions_possible = 1;
+  lan_b_in.paused = 1;
+  for (int i = 0; i < frames; i++) void'(push_pair(180 + i % 8, 64));
+  wait_sent(0, skew);
+  lan_b_in.paused = 0;
+  drain();
+
+  // at least the forced evictions, and at most one per insert
+  model.count(box_counter(MIB_DROP_EVICTIONS), longint'(forced));
+  model.count(box_counter(MIB_DROP_EVICTIONS), longint'(2 * frames - forced), 1);
+  read_box(MIB_DROP_EVICTIONS, evictions);
+  $display("BNL_INFO skew %0d, %0d drop entries, %0d evictions (%0d forced), %0d second deliveries",
+           skew, DropEntries, evictions, forced, interlink_excess());
 endtask
