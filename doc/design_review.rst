@@ -238,3 +238,20 @@ tests were written from the interface note.
        lowest loaded class alone: every loaded class above it strict, or
        given a round-robin share that covers its load.
      - ``top_oversubscribed``, with every LAN class strict
+   * - DR-25
+     - Only the table and buffer testbenches ran outside the default sizes,
+       so no test saw the whole box with a small drop table. With 1,024
+       drop entries, LAN A 2,048 frames ahead and both LANs then sending at
+       line rate, the second deliveries of evicted entries took the
+       interlink past its line rate, and 870 copies were refused by the
+       interlink's class 0. The top-level model had counted them as
+       discarded duplicates, so its counter check failed although the box
+       kept every rule.
+     - low
+     - The top-level tests run on the min and max builds as well, each
+       build picked by the name of its test folder. The testbench and the
+       model take the sizes from the build's package. The model checks the
+       discards counted plus the second deliveries against the copies it
+       discards, and the skew test stops LAN A before LAN B sends.
+     - ``top_min_*`` and ``top_max_*`` (``dv/top_min``, ``dv/top_max``),
+       among them ``top_min_skew_evict`` and ``top_min_oversubscribed``

@@ -32,8 +32,9 @@ Verilator 5.052 (for coverage). It uses no UVM and no constrained
      - The driver sends frames with lane-0 or lane-4 starts and gaps down to
        the minimum, and injects skew between the LANs, frame loss, byte
        corruption, link faults and link drops in mid-frame. The monitor
-       checks preamble, gap and FCS of every transmitted frame and records
-       the start edge of PTP frames.
+       checks preamble, gap and FCS of every transmitted frame, tells a
+       stomped FCS from a corrupted one, counts the fault sequences sent and
+       records the start edge of PTP frames.
    * - AXI4-Lite master
      - Reads and writes registers and checks every response. Background
        reads keep running across resets.
@@ -195,7 +196,14 @@ Their tests are listed in ``dv/tables``, ``dv/bufmgr``, ``dv/mac`` and
 Top-level tests
 ---------------
 
-The top-level tests are listed in ``dv/top/tests.list``.
+The name of a top-level test folder picks the build its tests run on:
+``dv/top`` the default build, ``dv/top_min`` the min build
+(``rtl/build/min.f``: 1,024 drop entries, 256 node entries, 64 KiB, two
+classes) and ``dv/top_max`` the max build (``rtl/build/max.f``: 16,384 drop
+entries, 4,096 node entries, 512 KiB, eight classes). Each folder has its own
+``tests.list`` and file list. The testbench and the model take every size
+from the build's package, so one testbench serves all three. The tests of the
+default build are listed in ``dv/top/tests.list``.
 
 .. list-table::
    :header-rows: 1
@@ -302,6 +310,80 @@ The top-level tests are listed in ``dv/top/tests.list``.
    * - ``top_bus_reset_idle_host``
      - A bus reset before any frame has gone to the host. The frames that
        follow must all reach the host, with ``HOST_OUT_ABORTED`` at 0.
+   * - ``top_egress_link_drop``
+     - LAN A receives local fault in the middle of a long host frame with
+       more queued behind it. The frame must show its leading bytes, the
+       inverted CRC of those bytes and a terminate at most 16 port cycles
+       after the fourth fault sequence, then remote fault. The queue must be
+       flushed, frames given during the fault refused by LAN A alone,
+       ``TX_STOMPED`` raised by one and the cells returned. LAN B and the
+       interlink must lose nothing, and LAN A must carry traffic again once
+       the link returns.
+   * - ``top_oversubscribed``
+     - The interlink at line rate in 64-byte frames of PCP 0, 3 and 6, and
+       a host frame for both LANs after every eighth, with every LAN class
+       strict and low thresholds. Only the lowest class may lose frames,
+       each loss must be counted in its class counter, the losses must fall
+       in the model's range, and higher-class frames must pass the backlog
+       of the lowest (see below).
+
+The min and max builds run the main path both ways, an uncorrectable buffer
+word in a frame queued for both LANs (as ``top_ecc_buffer_double``) and
+the oversubscription test, and one skew test each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Checks
+   * - ``top_min_lan_to_interlink``, ``top_min_interlink_to_lans``,
+       ``top_max_lan_to_interlink``, ``top_max_interlink_to_lans``
+     - As ``top_lan_to_interlink`` and ``top_interlink_to_lans``.
+   * - ``top_min_ecc_buffer_double``, ``top_max_ecc_buffer_double``
+     - As ``top_ecc_buffer_double``.
+   * - ``top_min_oversubscribed``, ``top_max_oversubscribed``
+     - As ``top_oversubscribed``. With two classes, PCP 0 and 3 share class
+       0 with the host frames and PCP 6 takes class 1.
+   * - ``top_min_skew_evict``
+     - LAN A sends 2,048 frames at line rate before LAN B sends their
+       copies, twice the drop table. At least 1,024 evictions must be
+       counted, no frame may reach the interlink a third time, the second
+       deliveries may not outnumber the evictions, and the discards
+       counted plus the second deliveries must equal the copies the model
+       discards.
+   * - ``top_max_skew_line_rate``
+     - As ``top_skew_line_rate``, 4,000 frames of skew with no eviction.
+
+Oversubscription rule
+~~~~~~~~~~~~~~~~~~~~~
+
+The model gives the range of refusals on each LAN in ``top_oversubscribed``
+from the offered load and the line rate. Every frame leaves the LANs as 70
+bytes, which is 90 byte times (72 ns) with the preamble and the 12-byte
+average gap. We take the window from the start of the LAN's first frame to
+the last word of the last frame offered at the pins.
+
+- The LAN sends back to back at line rate within 100 ppm, less two frames
+  while its queue first forms, so over the window it sends between
+  ``sent_min`` and ``sent_max`` frames. ``sent_max`` also counts the
+  96 port cycles by which the last admission may follow the last word.
+- An admitted frame not yet sent at the end of the window waits in the
+  lowest class (at most its threshold, 64 cells of one frame each), in a
+  loaded class above it (two frames each) or past the queues (four frames:
+  reader, prefetch, editor and transmit FIFO).
+- The refusals must lie between offered − ``sent_max`` − queued and
+  offered − ``sent_min``.
+
+A frame above the lowest class may wait no longer than the admission, the
+frame on the wire, the four frames past the queues and two frames for each
+loaded class above the lowest (18 frame times with eight classes, 16 with
+two). A frame of the lowest class must be seen to wait at least twice that,
+or the test has not built the backlog it needs. The allowances of two and four
+frames are the model's own and are not stated by the interface note.
+
+Long runs
+~~~~~~~~~
 
 Two longer runs are kept in ``dv/top/tests_long.list``. ``make test`` does
 not read that file, so they are not part of CI and are run by hand.
@@ -318,17 +400,18 @@ not read that file, so they are not part of CI and are run by hand.
    * - ``top_seq_wrap_twice``
      - ``top_seq_wrap`` with 140,000 frames, so the sequence wraps twice.
 
+Planned tests
+~~~~~~~~~~~~~
+
 These top-level tests are planned and not yet written:
 
 - supervision learning of DANs, and the proxy-entry timeout
-- drops from the lowest class when trailer overhead oversubscribes a LAN
 - register access rules, a commit during traffic and the scope of each
   counter
 - the leak audit running throughout a long run under traffic
 - sequence numbers that continue across a core reset, which waits for the
   send-counter store
-- a top-level run from a random initial state, and runs of the smallest and
-  largest builds
+- a top-level run from a random initial state
 
 Results
 -------
@@ -354,6 +437,36 @@ shift a little as the RTL changes.
    * - ``top_supervision_tshark``
      - The dissector checked 486 frames, 36 of them supervision frames, with
        no error and no LAN frame left undecoded.
+
+The figures below come from ``make test`` on the tree that added these
+tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Result
+   * - ``top_egress_link_drop``
+     - Terminate 7 port cycles after the fourth local fault sequence, with a
+       bound of 16. The frame was cut at 476 bytes, and LAN A flushed five
+       frames (the four queued behind it and the cut frame itself).
+   * - ``top_oversubscribed``
+     - Of 3,375 frames offered to each LAN, LAN A refused 506 and LAN B 505,
+       all in class 0, against a range of 496 to 581. Higher-class frames
+       waited at most 10.2 frame times (bound 18), and class 0 frames up to
+       232.3.
+   * - ``top_min_oversubscribed``
+     - Two classes: LAN A refused 507 and LAN B 506 against 498 to 581.
+       Class 1 waited at most 9.3 frame times (bound 16), class 0 up to 107.0.
+   * - ``top_min_skew_evict``
+     - 2,048 frames of skew on 1,024 drop entries: 3,048 evictions (1,024 at
+       least), 2,036 frames delivered twice and none three times.
+
+Compiling and starting a short test (``top_commit_pending``) took 4.7 s of
+wall time on the default build, 6.5 s on the min build and 6.1 s on the max
+build. The longest run of the min and max folders is
+``top_max_skew_line_rate``, at 26 to 51 s with two tests running at once.
 
 The latency, PTP, rate and gap figures are given with the budgets in the
 architecture note.
@@ -472,6 +585,22 @@ Known issues
 ------------
 
 The open issues of the regression are listed below.
+
+- The check in ``top_skew`` that some pair of copies ends in consecutive
+  core cycles depends on the random stream. One more static process in
+  ``bnl_tb`` changed the seeds of the test process, and the check then found
+  0 close pairs of 150 instead of 150. ``top_egress_link_drop`` therefore
+  forks its fault watcher, but the check should be made independent of the
+  seeds.
+- The coverage flow still builds only ``dv/top`` with the default build
+  prefix, so the tests of ``dv/top_min`` and ``dv/top_max`` do not build
+  there until it picks the build from the folder name as the test runner
+  does.
+- ``top_egress_link_drop`` cuts a frame by local fault only. A remote fault
+  in mid-frame, after which the port sends idle, has no top-level test.
+- The oversubscription range rests on allowances of the model (two frames
+  while the queue forms, four frames past the queues, two per higher
+  class) that the interface note does not state.
 
 - Planted fault M03 (``MIB_RX_OVERFLOW`` not counted by the register block)
   survives. No top-level stimulus within the specified clocks overflows a
