@@ -223,7 +223,7 @@ tests were written from the interface note.
        unchanged, the inverted CRC of those bytes, a terminate at most 16
        port cycles after the fourth fault sequence, then remote fault. The
        rest is dropped, and the queue is flushed.
-     - ``top_egress_link_drop``
+     - ``top_egress_link_drop``, ``top_egress_remote_fault``
    * - DR-24
      - The interlink sends 64-byte frames at line rate in PCP 0, 3 and 6,
        so each LAN gets 90 byte times of work for every 84 that arrive. At

@@ -310,11 +310,12 @@ default build are listed in ``dv/top/tests.list``.
    * - ``top_bus_reset_idle_host``
      - A bus reset before any frame has gone to the host. The frames that
        follow must all reach the host, with ``HOST_OUT_ABORTED`` at 0.
-   * - ``top_egress_link_drop``
-     - LAN A receives local fault in the middle of a long host frame with
-       more queued behind it. The frame must show its leading bytes, the
-       inverted CRC of those bytes and a terminate at most 16 port cycles
-       after the fourth fault sequence, then remote fault. The queue must be
+   * - ``top_egress_link_drop``, ``top_egress_remote_fault``
+     - LAN A receives local fault (remote fault in the second test) in the
+       middle of a long host frame with more queued behind it. The frame
+       must show its leading bytes, the inverted CRC of those bytes and a
+       terminate at most 16 port cycles after the fourth fault sequence,
+       then remote fault (idle in the second test). The queue must be
        flushed, frames given during the fault refused by LAN A alone,
        ``TX_STOMPED`` raised by one and the cells returned. LAN B and the
        interlink must lose nothing, and LAN A must carry traffic again once
@@ -449,7 +450,8 @@ tests.
      - Result
    * - ``top_egress_link_drop``
      - Terminate 7 port cycles after the fourth local fault sequence, with a
-       bound of 16. The frame was cut at 476 bytes, and LAN A flushed five
+       bound of 16 (6 after the fourth remote fault sequence in
+       ``top_egress_remote_fault``). The frame was cut at 476 bytes, and LAN A flushed five
        frames (the four queued behind it and the cut frame itself).
    * - ``top_oversubscribed``
      - Of 3,375 frames offered to each LAN, LAN A refused 506 and LAN B 505,
@@ -596,8 +598,6 @@ The open issues of the regression are listed below.
   prefix, so the tests of ``dv/top_min`` and ``dv/top_max`` do not build
   there until it picks the build from the folder name as the test runner
   does.
-- ``top_egress_link_drop`` cuts a frame by local fault only. A remote fault
-  in mid-frame, after which the port sends idle, has no top-level test.
 - The oversubscription range rests on allowances of the model (two frames
   while the queue forms, four frames past the queues, two per higher
   class) that the interface note does not state.

@@ -1,20 +1,22 @@
 // Egress and table-size tests of the top-level testbench.
 
-// LOCAL FAULT AT THE LAN A RECEIVE PINS
-// Monitor cycle of the word that holds the fourth local fault sequence of a
-// run, the point from which the link counts as failed. The watch is forked
-// by the test, because a static process here would move the random seeds of
+// LINK FAULT AT THE LAN A RECEIVE PINS
+// Monitor cycle of the word that holds the fourth fault sequence of a run,
+// the point from which the link counts as failed. The watch is forked by
+// the test, because a static process here would move the random seeds of
 // every other test.
+localparam logic [31:0] LocalFaultColumn = 32'h0100_009C;
+localparam logic [31:0] RemoteFaultColumn = 32'h0200_009C;
 longint lan_a_fault_cycle = -1;
 
-task automatic watch_lan_a_fault();
+task automatic watch_lan_a_fault(logic [31:0] fault_column);
   int run;
   run = 0;
   lan_a_fault_cycle = -1;
   while (lan_a_fault_cycle < 0) begin
     @(posedge lan_a_clk);
     for (int column = 0; column < 2; column++) begin
-      if (lan_a_rxc[4*column] && lan_a_rxd[32*column+:32] == 32'h0100_009C) begin
+      if (lan_a_rxc[4*column] && lan_a_rxd[32*column+:32] == fault_column) begin
         run++;
         if (run == 4 && lan_a_fault_cycle < 0) lan_a_fault_cycle = lan_a_out.cycle;
       end else if (lan_a_rxc[4*column]) begin
@@ -26,11 +28,13 @@ endtask
 
 // EGRESS FRAME CUT BY A LINK FAULT
 // Long host frames for LAN A alone build a queue there, and LAN A receives
-// local fault in the middle of one of them. That frame must end with a stomped
-// FCS and a terminate, and the rest of the queue must be flushed. Interlink
-// frames given during the fault must be refused by LAN A alone, and LAN B
-// and the interlink must carry on as if nothing happened.
-task automatic test_egress_link_drop();
+// local or remote fault in the middle of one of them. That frame must end
+// with a stomped FCS and a terminate, followed by remote fault or idle, and
+// the rest of the queue must be flushed. Interlink frames given during the
+// fault must be refused by LAN A alone, and LAN B and the interlink must
+// carry on as if nothing happened. A remote fault is forced onto the pins,
+// because the driver sends local fault only.
+task automatic test_egress_link_drop(bit remote_fault);
   localparam int Queued = 12;
   localparam int QueuedWireLen = 1500;  // with FCS, before the trailer
   localparam int CutBytes = 400;  // bytes of the cut frame at least on the wire at the fault
@@ -47,6 +51,8 @@ task automatic test_egress_link_drop();
   longint unsigned refused_after;
   longint seen_before;
   longint remote_before;
+  longint sequences_before;
+  string fault_name;
   int bad_before[2];
   int sent_before;
   int sent_a;
@@ -98,13 +104,20 @@ task automatic test_egress_link_drop();
   if (sent_whole + 2 > Queued)
     tb_fail($sformatf("LAN A sent %0d frames before the fault", sent_whole));
 
-  step("local fault on LAN A");
+  fault_name = remote_fault ? "remote fault" : "local fault";
+  step({fault_name, " on LAN A"});
   bytes_at_fault = lan_a_out.bytes_in_frame();
   fork
-    watch_lan_a_fault();
+    watch_lan_a_fault(remote_fault ? RemoteFaultColumn : LocalFaultColumn);
   join_none
   remote_before = lan_a_out.remote_fault_words;
-  lan_a_in.link_fault = 1;
+  sequences_before = lan_a_out.fault_words;
+  if (remote_fault) begin
+    force lan_a_rxd = {2{RemoteFaultColumn}};
+    force lan_a_rxc = 8'h11;
+  end else begin
+    lan_a_in.link_fault = 1;
+  end
   port_cycles(100);
   reg_read(RegLanStatus, status);
   if (status[8]) tb_fail($sformatf("LAN A usable during its link fault, LAN status %h", status));
@@ -161,7 +174,7 @@ task automatic test_egress_link_drop();
     if (mismatch >= 0) tb_fail("cut frame is not the beginning of any frame given");
     $display("BNL_INFO cut frame of %0d bytes on the wire, %0d sent when the fault was set",
              cut.data.size(), bytes_at_fault);
-    if (lan_a_fault_cycle < 0) tb_fail("no local fault seen at the LAN A receive pins");
+    if (lan_a_fault_cycle < 0) tb_fail({"no ", fault_name, " seen at the LAN A receive pins"});
     else if (cut.start_cycle > lan_a_fault_cycle) tb_fail("the fault came before the frame");
     else begin
       $display("BNL_MEASURE egress_link_drop_cut_port_cycles=%0d",
@@ -174,12 +187,19 @@ task automatic test_egress_link_drop();
                 ));
       end
     end
-    if (lan_a_out.first_remote_fault_cycle >= 0 &&
+    if (!remote_fault && lan_a_out.first_remote_fault_cycle >= 0 &&
         lan_a_out.first_remote_fault_cycle < cut.end_cycle) begin
       tb_fail("remote fault sent before the cut frame ended");
     end
   end
-  if (lan_a_out.remote_fault_words == remote_before) tb_fail("no remote fault answered on LAN A");
+
+  // local fault is answered with remote fault, remote fault with idle
+  if (!remote_fault && lan_a_out.remote_fault_words == remote_before) begin
+    tb_fail("no remote fault answered on LAN A");
+  end
+  if (remote_fault && lan_a_out.fault_words != sequences_before) begin
+    tb_fail("LAN A answered remote fault with sequence ordered sets");
+  end
 
   step("counters and cells");
   for (int p = 0; p < 2; p++) begin
@@ -210,20 +230,25 @@ task automatic test_egress_link_drop();
   wait_cells_back(baseline, "link drop");
 
   step("link returns");
-  lan_a_in.link_fault = 0;
+  if (remote_fault) begin
+    release lan_a_rxd;
+    release lan_a_rxc;
+  end else begin
+    lan_a_in.link_fault = 0;
+  end
   wait_usable(4'hF);
   port_cycles(100);
   drain();
   model.tolerant_port[0] = 0;
   model.bad_frames_ok[0] = 0;
-  remote_before = lan_a_out.remote_fault_words;
+  sequences_before = lan_a_out.fault_words;
   for (int i = 0; i < 20; i++) begin
     push_interlink(164, random_length(64, 1522));
     void'(push_pair(165, random_length(64, 1528)));
   end
   drain();
-  if (lan_a_out.remote_fault_words != remote_before) begin
-    tb_fail("LAN A still sends remote fault after the link returned");
+  if (lan_a_out.fault_words != sequences_before) begin
+    tb_fail("LAN A still sends fault sequences after the link returned");
   end
 endtask
 
