@@ -1322,7 +1322,7 @@ module bnl_tb;
     end
   endtask
 
-  // RECOVERY, CONTROL AND EGRESS TESTS
+  // RECOVERY, TIME AND SUPERVISION TESTS
   `include "bnl_tb_recovery.svh"
   `include "bnl_tb_control.svh"
   `include "bnl_tb_egress.svh"
