@@ -468,7 +468,8 @@ tests.
 Compiling and starting a short test (``top_commit_pending``) took 4.7 s of
 wall time on the default build, 6.5 s on the min build and 6.1 s on the max
 build. The longest run of the min and max folders is
-``top_max_skew_line_rate``, at 26 to 51 s with two tests running at once.
+``top_max_skew_line_rate``, which took 26 to 92 s of wall time in three
+runs with two tests at once, depending on the load of the machine.
 
 The latency, PTP, rate and gap figures are given with the budgets in the
 architecture note.
