@@ -11,6 +11,8 @@ Access rules
 
 - An address that holds no register is answered with SLVERR, and a read of it
   returns zero. A write to a read-only register is ignored and answered OKAY.
+- Every register is one aligned 32-bit word. An address whose two low bits
+  are not zero holds no register, whatever the word below it holds.
 - Byte strobes apply to every read-write field. An action bit (commit, start,
   arm, write-1-to-clear) acts only when the strobe of its byte is set.
 - The slave holds one read and one write at a time. A read and a write can be

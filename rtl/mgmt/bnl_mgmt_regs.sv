@@ -124,10 +124,11 @@ module bnl_mgmt_regs
   assign action = request_data & request_mask;
 
   logic apply;
+  logic misaligned;  // low address bits set: no register, SLVERR
   logic apply_refused;
   logic snapshot_start;
 
-  assign apply = state == REG_APPLY;
+  assign apply = state == REG_APPLY && !misaligned;
   assign cfg_write = apply;
   assign cfg_write_data = merged;
   assign cfg_commit = apply && word == RegCommit[AxilAddrW-1:2] && action[0];
@@ -140,6 +141,7 @@ module bnl_mgmt_regs
       state <= REG_IDLE;
       request_write <= 1'b0;
       prefer_read <= 1'b0;
+      misaligned <= 1'b0;
       cancel <= 1'b0;
       response_error <= 1'b0;
       counter_low_q <= 1'b0;
@@ -154,6 +156,7 @@ module bnl_mgmt_regs
             state <= REG_LOOKUP;
             request_write <= 1'b1;
             word <= wr_addr[AxilAddrW-1:2];
+            misaligned <= wr_addr[1:0] != 2'd0;
             request_data <= wr_data;
             request_mask <= strobe_mask(wr_strb);
             prefer_read <= 1'b1;
@@ -161,15 +164,16 @@ module bnl_mgmt_regs
             state <= REG_LOOKUP;
             request_write <= 1'b0;
             word <= rd_addr[AxilAddrW-1:2];
+            misaligned <= rd_addr[1:0] != 2'd0;
             prefer_read <= 1'b0;
           end
         end
         REG_LOOKUP: begin
-          counter_low_q <= counter_low;
+          counter_low_q <= counter_low && !misaligned;
           state <= request_write ? REG_APPLY : REG_SELECT;
         end
         REG_APPLY: begin
-          response_error <= !(cfg_read_hit || local_read_hit) || apply_refused;
+          response_error <= misaligned || !(cfg_read_hit || local_read_hit) || apply_refused;
           if (snapshot_start) begin
             state <= REG_SNAPSHOT;
             snapshot_count <= 2'd2;
@@ -182,8 +186,8 @@ module bnl_mgmt_regs
             state <= REG_MIB_GRANT;
           end else begin
             state <= REG_RESPOND;
-            response_data <= cfg_read_hit ? cfg_read_data : local_data;
-            response_error <= !(cfg_read_hit || local_read_hit);
+            response_data <= misaligned ? '0 : cfg_read_hit ? cfg_read_data : local_data;
+            response_error <= misaligned || !(cfg_read_hit || local_read_hit);
           end
         end
         REG_MIB_GRANT: begin
