@@ -19,3 +19,6 @@ endef
 
 # make synth and make pnr
 SYNTH_SCRIPT := tools/synth.sh
+
+# make gate and make gate-pnr
+GATE_SCRIPT := tools/gate.sh
