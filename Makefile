@@ -6,7 +6,7 @@ BUILDS := default pnr min max
 
 include tools/tools.mk
 
-.PHONY: ci lint test elab model formal formal-ci coverage mutants mutants-ci synth synth-pnr clean
+.PHONY: ci lint test elab model formal formal-ci coverage mutants mutants-ci synth synth-pnr gate gate-pnr clean
 
 # Units whose planted faults are all caught or waived. The management block
 # joins when a test catches its survivor.
@@ -61,6 +61,14 @@ synth:
 
 synth-pnr:
 	$(SYNTH_SCRIPT) pnr build/synth/pnr
+
+# NETLIST SIMULATION (outside CI, after the synthesis target of the same build)
+# The main path both ways and the power-up check from unknown state.
+gate:
+	$(GATE_SCRIPT) default build/synth/default/bnl_top.v build/gate/default
+
+gate-pnr:
+	$(GATE_SCRIPT) pnr build/synth/pnr/bnl_top.v build/gate/pnr
 
 # PROTOCOL MODELS (outside CI)
 model:
