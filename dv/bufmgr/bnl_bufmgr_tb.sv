@@ -596,6 +596,7 @@ module bnl_bufmgr_tb;
     if (rst) begin
       link_model = '1;
       link.up = '1;
+      link.good = '1;
       for (int p = 0; p < NumPorts; p++) link_down_cycles[p] = 0;
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
@@ -616,7 +617,8 @@ module bnl_bufmgr_tb;
           editor_word[p] = 0;
         end
       end
-      link.up = link_model;
+      link.up   = link_model;
+      link.good = link_model;
     end
   end
 

@@ -460,6 +460,7 @@ module bnl_bufmgr
         .clk             (clk),
         .rst             (rst),
         .link_up         (link.up[p]),
+        .link_good       (link.good[p]),
         .deq_valid       (deq[p].valid),
         .deq_handle      (deq[p].handle),
         .deq_ready       (deq[p].ready),

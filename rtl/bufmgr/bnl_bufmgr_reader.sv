@@ -5,6 +5,7 @@ module bnl_bufmgr_reader
     input  logic                                               clk,
     input  logic                                               rst,
     input  logic                                               link_up,
+    input  logic                                               link_good,
     // SCHEDULED HANDLES
     input  logic                                               deq_valid,
     input  cell_t                                              deq_handle,
@@ -210,7 +211,7 @@ module bnl_bufmgr_reader
           end
         end
         CURRENT_READ: begin
-          if (!link_up) begin
+          if (!link_good) begin
             current_state <= CURRENT_DONE;
             in_flight <= 1'b0;
           end else begin
@@ -241,7 +242,7 @@ module bnl_bufmgr_reader
   // LINE READS
   // A read returns five cycles after its turn and turns come every eight, so at
   // most one line of the port is in flight.
-  assign line_read = turn && (current_state == CURRENT_READ) && link_up && !in_flight &&
+  assign line_read = turn && (current_state == CURRENT_READ) && link_good && !in_flight &&
       (out_count < OutCountW'(OutDepth));
   always_comb begin
     read_cell = '0;
@@ -255,7 +256,7 @@ module bnl_bufmgr_reader
   assign line_addr = {read_cell, current_line[LineInCellW-1:0]};
 
   // LINE RETURN
-  assign accept_line = line_valid && in_flight && (current_state == CURRENT_READ) && link_up;
+  assign accept_line = line_valid && in_flight && (current_state == CURRENT_READ) && link_good;
   assign last_line = (issued_line == current_shape.last_line);
   assign valid_last_word = last_line ? current_shape.last_word : WordInLineW'(WordsPerLine - 1);
 
@@ -307,9 +308,10 @@ module bnl_bufmgr_reader
   // OUTPUT LINES
   // A link that goes down drops every buffered word, and the editor discards the
   // frame it had started. A word already offered stays offered until it is
-  // taken, so the handshake is never withdrawn.
+  // taken, so the handshake is never withdrawn. A port that is only disabled
+  // finishes the frame it has loaded and takes no new one.
   assign head_done = out_valid && out_ready && (word_pointer == head.last_word);
-  assign flush_now = (abort_pending || !link_up) && !offer_held;
+  assign flush_now = (abort_pending || !link_good) && !offer_held;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -319,7 +321,7 @@ module bnl_bufmgr_reader
       offer_held <= out_valid && !out_ready;
       if (flush_now) begin
         abort_pending <= 1'b0;
-      end else if (!link_up) begin
+      end else if (!link_good) begin
         abort_pending <= 1'b1;
       end
     end
@@ -352,7 +354,7 @@ module bnl_bufmgr_reader
     end
   end
 
-  assign out_valid = !out_empty && !rst && ((link_up && !abort_pending) || offer_held);
+  assign out_valid = !out_empty && !rst && ((link_good && !abort_pending) || offer_held);
   assign out_data = head.data[word_pointer];
   assign out_first = head.first && (word_pointer == '0);
   assign out_last = head.last && (word_pointer == head.last_word);
@@ -366,7 +368,7 @@ module bnl_bufmgr_reader
   // so a link drop can cut two loaded frames besides the prefetched one. A last
   // word taken after the drop ends no frame, as the editor discards it.
   assign next_given_up = (next_state == NEXT_DROP) && !current_clear;
-  assign frame_sent = out_valid && out_ready && out_last && link_up && !abort_pending;
+  assign frame_sent = out_valid && out_ready && out_last && link_good && !abort_pending;
 
   always_ff @(posedge clk) begin
     if (rst || flush_now) begin

@@ -20,7 +20,7 @@ module bnl_editor
     ) u_context (
         .clk          (clk),
         .rst          (rst),
-        .link_up      (link.up[p]),
+        .link_up      (link.good[p]),
         .tx_latency_ns(cfg.cfg.tx_latency_ns[p]),
         .ref_cycle    (time_bus.ref_cycle[p]),
         .ref_time     (time_bus.ref_time[p]),
@@ -45,7 +45,7 @@ module bnl_editor
   ) u_host (
       .clk          (clk),
       .rst          (rst),
-      .link_up      (link.up[PORT_HOST]),
+      .link_up      (link.good[PORT_HOST]),
       .tx_latency_ns('0),
       .ref_cycle    ('0),
       .ref_time     ('0),

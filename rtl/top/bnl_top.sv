@@ -124,6 +124,7 @@ module bnl_top
   // XGMII PORTS
   logic [NumXgmii-1:0][PortCycleW-1:0] port_cycle;
   port_mask_t port_usable;
+  port_mask_t port_good;
 
   for (genvar p = 0; p < NumXgmii; p++) begin : g_port
     assign port_ctl[p].cfg = '{
@@ -131,7 +132,8 @@ module bnl_top
             max_len: cfg_bus.cfg.max_len[p]
         };
     assign port_cycle[p] = port_ctl[p].cycle;
-    assign port_usable[p]  = cfg_bus.cfg.port_enable[p] & port_ctl[p].port_ready & port_ctl[p].link_up;
+    assign port_good[p] = port_ctl[p].port_ready & port_ctl[p].link_up;
+    assign port_usable[p] = cfg_bus.cfg.port_enable[p] & port_good[p];
 
     bnl_port #(
         .PortIndex(p)
@@ -151,8 +153,10 @@ module bnl_top
     );
   end
 
+  assign port_good[PORT_HOST] = 1'b1;
   assign port_usable[PORT_HOST] = cfg_bus.cfg.port_enable[PORT_HOST];
   assign link.up = port_usable;
+  assign link.good = port_good;
 
   // TIME
   bnl_tsu u_tsu (
