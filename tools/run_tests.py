@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run every line of dv/*/tests.list on the simulator and summarize."""
+"""Run every line of dv/*/tests.list (or tests_long.list) on the simulator and summarize."""
 import argparse
 import concurrent.futures
 import glob
@@ -13,9 +13,9 @@ PASS_MARK = "BNL_TEST_PASS"
 TOP_LEVEL_PREFIX = ["-f", "rtl/build/default.f", "-f", "rtl/bnl_checkers.f"]
 
 
-def read_tests(selection, units):
+def read_tests(selection, units, list_name):
     tests = []
-    for listing in sorted(glob.glob(os.path.join(ROOT, "dv", "*", "tests.list"))):
+    for listing in sorted(glob.glob(os.path.join(ROOT, "dv", "*", list_name))):
         unit = os.path.basename(os.path.dirname(listing))
         if units and unit not in units:
             continue
@@ -86,6 +86,8 @@ def main():
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "test"))
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--list", default="", help="comma-separated dv folders to run")
+    parser.add_argument("--long", action="store_true",
+                        help="run the lines of dv/*/tests_long.list instead of tests.list")
     parser.add_argument("--elab-first", action="store_true",
                         help="elaborate before simulating and report build errors apart")
     parser.add_argument("select", nargs="*")
@@ -93,7 +95,8 @@ def main():
 
     os.makedirs(arguments.build, exist_ok=True)
     units = [unit for unit in arguments.list.split(",") if unit]
-    tests = read_tests(arguments.select, units)
+    list_name = "tests_long.list" if arguments.long else "tests.list"
+    tests = read_tests(arguments.select, units, list_name)
     known = read_known_failures()
     if not tests:
         sys.exit("no tests selected")
