@@ -315,6 +315,7 @@ package bnl_tb_pkg;
     int truncate_at = -1;  // link lost after this many bytes
     int fault_words = 0;  // local fault words sent after a truncation
     int idle_words_after = 1;  // idle words after the faults
+    bit lost;  // lost on the wire, the driver sends idle for its time
     realtime start_time;
     realtime end_time;
     longint start_cycle;

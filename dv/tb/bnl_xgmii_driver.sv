@@ -26,11 +26,21 @@ module bnl_xgmii_driver (
 
   bit paused = 0;
   bit link_fault = 0;  // send local fault ordered sets instead of idle
+  bit lose_while_down = 0;  // frames due while the link is down are lost, not held
   int min_ipg = 12;
   int deficit = 0;
   longint cycle = 0;
   longint frames_sent = 0;
+  longint frames_lost = 0;
   longint position = 0;
+
+  // Link drop and return in mid-stream
+  localparam int ClearColumns = 136;  // fault-free columns sent before the next start
+  bit drop_request = 0;
+  bit in_frame = 0;
+  int frame_symbols_out = 0;
+  int quiet_columns = 0;
+  int silent_bytes = 0;
 
   // QUEUE ACCESS
   function automatic void push(xgmii_item item);
@@ -46,6 +56,18 @@ module bnl_xgmii_driver (
 
   function automatic bit idle();
     return pending.size() == 0 && on_wire.size() == 0;
+  endfunction
+
+  // The link drops in the next frame once its preamble is out, at the next
+  // word boundary, and stays down until restore_link().
+  function automatic void drop_link();
+    drop_request = 1;
+    lose_while_down = 1;
+  endfunction
+
+  function automatic void restore_link();
+    link_fault = 0;
+    quiet_columns = ClearColumns;
   endfunction
 
   // SYMBOL STREAM
@@ -108,10 +130,58 @@ module bnl_xgmii_driver (
     put_gap();
   endfunction
 
+  // A frame that never reaches the wire still takes its time there, on
+  // average, so the other LAN keeps the same skew.
+  function automatic void put_silent(xgmii_item item);
+    silent_bytes += 8 + item.data.size() + min_ipg;
+    while (silent_bytes >= 4) begin
+      if (link_fault) put_fault_word();
+      else put_idle(4);
+      if (quiet_columns > 0) quiet_columns--;
+      silent_bytes -= 4;
+    end
+    frames_lost++;
+  endfunction
+
   function automatic void refill();
-    if (link_fault) put_fault_word();
-    else if (!paused && pending.size() > 0) put_frame(pending.pop_front());
-    else put_idle(4);
+    bit due;
+    due = !paused && pending.size() > 0;
+    if (due && (pending[0].lost || ((link_fault || quiet_columns > 0) && lose_while_down))) begin
+      put_silent(pending.pop_front());
+    end else if (link_fault) begin
+      put_fault_word();
+    end else if (quiet_columns > 0) begin
+      put_idle(4);
+      quiet_columns--;
+    end else if (due) begin
+      put_frame(pending.pop_front());
+    end else begin
+      put_idle(4);
+    end
+  endfunction
+
+  // MID-FRAME LINK DROP
+  // Cuts the frame on the wire at the start of this word. Frames already
+  // queued as symbols behind it go back to the head of the queue.
+  function automatic void cut_frame();
+    xgmii_item item;
+    longint removed;
+    item = on_wire.pop_front();
+    item.truncate_at = frame_symbols_out - 8;
+    item.end_time = $realtime;
+    item.end_cycle = cycle;
+    item.sent = 1;
+    done.push_back(item);
+    frames_sent++;
+    while (on_wire.size() > 0) pending.push_front(on_wire.pop_back());
+    removed = longint'(lanes.size());
+    lanes.delete();
+    position -= removed;
+    deficit = 0;
+    silent_bytes = 0;
+    in_frame = 0;
+    drop_request = 0;
+    link_fault = 1;
   endfunction
 
   // LANE OUTPUT
@@ -119,17 +189,22 @@ module bnl_xgmii_driver (
     logic [63:0] word;
     logic [7:0] ctl;
     symbol_t symbol;
+    if (drop_request && in_frame && frame_symbols_out > 8) cut_frame();
     while (lanes.size() < 8) refill();
     for (int lane = 0; lane < 8; lane++) begin
       symbol = lanes.pop_front();
       word[8*lane+:8] = symbol[7:0];
       ctl[lane] = symbol[8];
+      if (in_frame) frame_symbols_out++;
       if (symbol[10]) begin
-        on_wire[0].start_time  = $realtime;
+        on_wire[0].start_time = $realtime;
         on_wire[0].start_cycle = cycle;
         on_wire[0].start_lane4 = lane == 4;
+        in_frame = 1;
+        frame_symbols_out = 1;
       end
       if (symbol[9]) begin
+        in_frame = 0;
         on_wire[0].end_time = $realtime;
         on_wire[0].end_cycle = cycle;
         on_wire[0].sent = 1;
