@@ -879,16 +879,32 @@ module bnl_tb;
   endtask
 
   // SEQUENCE WRAPAROUND
+  // A copy lost on LAN B keeps its time on the wire as idle. LAN B then
+  // stays in step with LAN A, and the interlink is offered one LAN's rate
+  // rather than that rate plus the late LAN A copies of the lost frames.
   task automatic test_seq_wrap();
     int frames;
+    int losses;
     frames = 1200;
+    losses = 0;
     void'($value$plusargs("frames=%d", frames));
     next_seq[7] = 16'd65000;
     for (int i = 0; i < frames; i++) begin
       bit lose_b;
       lose_b = $urandom_range(99, 0) < 5;
-      void'(push_pair(7, random_length(64, 128), 0, 1, !lose_b));
+      void'(push_pair(7, random_length(64, 128)));
+      if (lose_b) begin
+        lan_b_in.pending[$].lost = 1;
+        losses++;
+      end
     end
+
+    // Each loss leaves its LAN A entry for the forget time, which is far
+    // longer than the run. While they fill at most half the table no live
+    // entry may be evicted.
+    if (2 * losses <= DropEntries) required_evictions_zero = 1;
+    else model.count(box_counter(MIB_DROP_EVICTIONS), longint'(losses), 1);
+    $display("BNL_INFO %0d frames, %0d lost on LAN B", frames, losses);
   endtask
 
   // NODE RESTARTS ITS SEQUENCE
