@@ -6,7 +6,7 @@ BUILDS := default pnr min max
 
 include tools/tools.mk
 
-.PHONY: ci lint test elab model formal formal-ci coverage mutants mutants-ci synth synth-pnr clean
+.PHONY: ci lint test test-long elab model formal formal-ci coverage mutants mutants-ci synth synth-pnr clean
 
 # Units whose planted faults are all caught or waived. The management block
 # joins when a test catches its survivor.
@@ -24,6 +24,10 @@ lint-%:
 # SIMULATION
 test:
 	$(TEST_RUNNER) --jobs $(JOBS)
+
+# Long runs of dv/*/tests_long.list, outside CI
+test-long:
+	$(TEST_RUNNER) --jobs $(JOBS) --long --timeout 3600
 
 test-%:
 	$(TEST_RUNNER) --jobs $(JOBS) $*
