@@ -1338,6 +1338,7 @@ module bnl_tb;
   // RECOVERY, TIME AND SUPERVISION TESTS
   `include "bnl_tb_recovery.svh"
   `include "bnl_tb_control.svh"
+  `include "bnl_tb_traffic.svh"
 
   task automatic run_test(string name);
     case (name)
@@ -1384,6 +1385,9 @@ module bnl_tb;
       "top_round_robin": test_round_robin();
       "top_table_done_irq": test_table_done_irq();
       "top_bus_reset_idle_host": test_bus_reset_idle_host();
+      "top_worst_rate": test_worst_rate();
+      "top_lan_b_fail_live": test_lan_fail_live(1);
+      "top_lan_a_fail_live": test_lan_fail_live(0);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
