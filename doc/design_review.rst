@@ -131,7 +131,7 @@ their results are those of the regression, not of this table. A part marked
        free.
      - ``top_skew_line_rate`` (4,000 frames of skew, zero evictions
        required), ``top_skew_random``, ``tables_engine_full_sets``, and
-       ``top_skew_full`` in the long list
+       ``top_skew_full``
    * - DR-14
      - Window 8,192, LAN A 4,000 frames ahead. One late out-of-window copy
        moves the node's highest and wrap count, the next LAN A frame moves
@@ -209,3 +209,50 @@ their results are those of the regression, not of this table. A part marked
      - ``cdc_fifo_fast_write``, ``cdc_fifo_fast_read``,
        ``cdc_fifo_near_equal``, ``cdc_fifo_core_pair`` and their four
        ``cdc_fifo_jitter_*`` forms
+   * - DR-21
+     - One node's records pass the decision pipeline only once per 14
+       cycles, because a record waits for the write-back of an older one on
+       the same set, against one record per two cycles planned. One DAN's
+       64-byte frames at line rate on both LANs, whose copies can end in the
+       same cycle, one SAN at line rate on the interlink and the host in
+       every arbiter cycle left give that load, and no top-level test offered
+       it. If the records back up, the ingress FIFOs overflow and LAN frames
+       are lost.
+     - high
+     - None needed at this load. With the copies of the two LANs passing
+       through a whole frame period against each other, the pipeline takes
+       11.9 records per 100 core cycles, all the arbiter passes, with no
+       ingress overflow and nothing lost. The host rate, 4.1 frames per 100
+       core cycles, is set by the arbiter, not by the pipeline. It holds as
+       well when the host sends as the interlink's SAN, so that one proxy
+       entry takes one record every 15 cycles.
+     - ``top_worst_rate``, ``top_worst_rate_shared``,
+       ``tables_decide_rate_one_node``
+   * - DR-22
+     - LAN B's link drops in mid-frame while both LANs run at line rate with
+       skew, stays down for thousands of frames and returns in mid-stream,
+       with interlink traffic throughout. The cut frame must be dropped and
+       counted, the frames queued for LAN B flushed and their cells released,
+       and no duplicate may reach the interlink after the return. The
+       existing test failed LAN B only between drained bursts.
+     - high
+     - None needed. The testbench's XGMII driver now drops a link in
+       mid-frame, loses the frames due while it is down and brings it back in
+       mid-stream, and the box met every check with either LAN failing: no
+       frame lost or duplicated at the interlink, the cut frame counted as
+       truncated, and every frame the failed LAN did not send counted.
+     - ``top_lan_b_fail_live``, ``top_lan_a_fail_live``, ``top_lan_b_dead``
+   * - DR-28
+     - ``top_seq_wrap_twice`` left out 5% of the LAN B copies, so LAN B ran
+       ahead of LAN A by up to 7,000 frames, and the interlink was offered
+       the LAN B stream at line rate plus the late LAN A copies of the lost
+       frames, about 105% of its line rate. Admission refused frames in the
+       lowest class and the test counted them as losses.
+     - low
+     - A lost copy keeps its time on the wire as idle, so LAN B stays in
+       step with LAN A and the interlink is offered one LAN's rate. Each loss
+       still leaves its LAN A entry for the 400 ms forget time, and about
+       7,000 of them fill the drop table, so the test allows evictions up to
+       the number of losses, as the specification does, and still counts
+       every extra delivery against them. It stays in the long list.
+     - ``top_seq_wrap_twice`` (``make test-long``), ``top_seq_wrap``
