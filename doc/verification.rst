@@ -31,7 +31,10 @@ Verilator 5.052 (for coverage). It uses no UVM and no constrained
    * - XGMII driver and monitor, one each per port
      - The driver sends frames with lane-0 or lane-4 starts and gaps down to
        the minimum, and injects skew between the LANs, frame loss, byte
-       corruption, link faults and link drops in mid-frame. The monitor
+       corruption, link faults and link drops in mid-frame. A frame lost on
+       the wire, or due while the link is down, still takes its time there
+       as idle or fault columns, so the other LAN keeps its skew. A dropped
+       link returns in mid-stream after 136 fault-free columns. The monitor
        checks preamble, gap and FCS of every transmitted frame and records
        the start edge of PTP frames.
    * - AXI4-Lite master
@@ -209,13 +212,28 @@ The top-level tests are listed in ``dv/top/tests.list``.
    * - ``top_skew``
      - Skew with either LAN leading, copies that end in consecutive core
        cycles, and a lossy LAN.
-   * - ``top_skew_line_rate``, ``top_skew_random``
+   * - ``top_skew_line_rate``, ``top_skew_random``, ``top_skew_full``
      - Both LANs at line rate with 4,000 frames of skew (64-byte frames),
-       and 64 to 1,522-byte frames with a skew of 300. No frame lost, no
-       duplicate and no drop-table eviction allowed.
+       64 to 1,522-byte frames with a skew of 300, and 12,000 frames of 64 to
+       1,522 bytes with 4,000 frames of skew. No frame lost, no duplicate and
+       no drop-table eviction allowed.
    * - ``top_lan_b_dead``
      - LAN B failing under traffic with remote fault sent back, then
        returning, with every returning copy discarded.
+   * - ``top_lan_b_fail_live``, ``top_lan_a_fail_live``
+     - Both LANs at line rate with the same random 64 to 1,522-byte frames,
+       LAN A 20 frames ahead, interlink frames at about half its line rate,
+       and 40 host frames of 1,500 bytes queued for both LANs just before the
+       drop. One LAN's link drops in mid-frame, stays down for 3,000 frames
+       and returns in mid-stream, 5,500 frames in all. Every unique frame
+       must reach the interlink once, or twice only for a counted eviction.
+       The cut frame must be counted in ``MIB_RX_TRUNCATED`` alone and never
+       forwarded. Each frame that the failed LAN did not send must be counted
+       as flushed, refused or stomped (a frame cut on the wire may be counted
+       both flushed and stomped), some must have been flushed, and the
+       allocated cells, read in ``FREE_CELLS``, must return to their idle
+       level. The link change must show in ``LAN_STATUS`` and
+       ``IRQ_LINK_CHANGE``, and remote fault must be sent back.
    * - ``top_no_trailer``
      - Frames without a valid trailer, size mismatches and wrong-LAN frames.
    * - ``top_seq_wrap``, ``top_seq_restart``, ``top_late_copy``
@@ -233,6 +251,19 @@ The top-level tests are listed in ``dv/top/tests.list``.
        and 1,520 to 1,529-byte frames with and without a valid trailer.
    * - ``top_host``
      - Host frames both ways.
+   * - ``top_worst_rate``, ``top_worst_rate_shared``
+     - The decision pipeline's worst same-set load: one DAN's 64-byte frames
+       at line rate on both LANs, three frames apart, one SAN's 64-byte frames
+       at line rate on the interlink, and the host sending 64-byte frames
+       with no gaps, for 15,000 frames per port. The LAN clocks differ by
+       70 ppm, so the two LANs' copies pass through a whole frame period
+       against each other. Scrubbing is on, and the node table is searched
+       for the DAN and drop entries read through the registers throughout.
+       In the shared form the host sends as the interlink's SAN, so one proxy
+       entry takes both streams. No DAN frame may be lost or duplicated and no
+       ingress overflow counted. The LANs are oversubscribed, so each frame
+       missing there must be an admission refusal. Every counter must match
+       the model, and the record rate is printed.
    * - ``top_line_rate``, ``top_latency``
      - Back-to-back minimum frames on all three ports, and the unloaded
        LAN-to-interlink latency of a 64-byte frame against 96 port cycles,
@@ -303,8 +334,8 @@ The top-level tests are listed in ``dv/top/tests.list``.
      - A bus reset before any frame has gone to the host. The frames that
        follow must all reach the host, with ``HOST_OUT_ABORTED`` at 0.
 
-Two longer runs are kept in ``dv/top/tests_long.list``. ``make test`` does
-not read that file, so they are not part of CI and are run by hand.
+One longer run is kept in ``dv/top/tests_long.list``. ``make test`` does
+not read that file, and ``make test-long`` runs it outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -312,11 +343,12 @@ not read that file, so they are not part of CI and are run by hand.
 
    * - Test
      - Checks
-   * - ``top_skew_full``
-     - ``top_skew_line_rate`` with 12,000 frames of 64 to 1,522 bytes and
-       4,000 frames of skew.
    * - ``top_seq_wrap_twice``
-     - ``top_seq_wrap`` with 140,000 frames, so the sequence wraps twice.
+     - ``top_seq_wrap`` with 140,000 frames from 65,000, so the sequence
+       wraps three times. About 7,000 LAN B copies are lost, and each leaves
+       its LAN A entry for the 400 ms forget time, so the drop table fills and
+       evictions are allowed up to the number of losses. Every extra delivery
+       must still be counted as an eviction.
 
 These top-level tests are planned and not yet written:
 
@@ -333,8 +365,9 @@ These top-level tests are planned and not yet written:
 Results
 -------
 
-These figures come from the logs of ``make test`` at commit f257f3a. They
-shift a little as the RTL changes.
+These figures come from the logs of ``make test`` at commit f257f3a, and
+those of the last five rows from ``make test`` and ``make test-long`` at
+commit ed222e5. They shift a little as the RTL changes.
 
 .. list-table::
    :header-rows: 1
@@ -354,6 +387,27 @@ shift a little as the RTL changes.
    * - ``top_supervision_tshark``
      - The dissector checked 486 frames, 36 of them supervision frames, with
        no error and no LAN frame left undecoded.
+   * - ``top_worst_rate``
+     - 68,731 records in 579,688 core cycles, 11.86 per 100 cycles, of which
+       5.18 are the DAN's and 4.09 the host's. The two LANs' copies ended in
+       the same core cycle at times. No ingress overflow, no DAN frame lost
+       or duplicated, and all 48,947 frames missing on the LANs refused by
+       admission.
+   * - ``top_worst_rate_shared``
+     - 11.85 records per 100 core cycles, one proxy entry taking 38,713
+       interlink and host records (one per 15 cycles), with the same
+       outcome.
+   * - ``top_lan_b_fail_live``
+     - 5,500 frames, 3,001 of them lost on LAN B while it was down (the cut
+       one included). None lost or duplicated at the interlink and no
+       eviction. LAN B flushed 28 frames, refused 1,638 and stomped one.
+   * - ``top_lan_a_fail_live``
+     - 5,500 frames, 3,001 of them lost on LAN A. None lost or duplicated at
+       the interlink and no eviction. LAN A flushed 31 frames, refused 1,640
+       and stomped one.
+   * - ``top_seq_wrap_twice``
+     - 140,000 frames with 6,924 LAN B copies lost, 5 evictions, no unique
+       frame lost and no extra delivery.
 
 The latency, PTP, rate and gap figures are given with the budgets in the
 architecture note.
@@ -497,17 +551,14 @@ The open issues of the regression are listed below.
   RTL lines and 94.1 % of branches over all tests, with the register block
   below the 90 % target (81.0 % of lines, 80.5 % of branches). They have not
   been measured on this tree.
-- ``top_seq_wrap_twice`` (in ``dv/top/tests_long.list``, not in
-  ``make test``) fails. Its stimulus offers the interlink about 105 % of its
-  line rate, so admission refuses frames in the lowest class and the test
-  counts those refusals as losses. The stimulus must be brought under the
-  interlink rate, or the test must expect the admission drops.
 - The decision pipeline takes a record every 3.3 cycles with 64 active nodes
   and every 14 cycles from a single node (``tables_decide_rate_*``), against
   the one every two cycles the architecture planned. The set interlock
   compares all four banks and has no bypass. Both rates are above what three
   ports of minimum frames need (one every 12.9 cycles), but the margin the
-  plan kept for the host port and for management operations is smaller.
+  plan kept for the host port and for management operations is smaller. At
+  the top level, ``top_worst_rate`` and ``top_worst_rate_shared`` offer the
+  worst same-set load with the host and table reads added, and pass.
 - No top-level test has both LANs out of window while a resynchronization run
   is open. The per-LAN run rule is checked in the design only by the decision
   testbench (``tables_decide_both_out``, ``tables_decide_stray_copy``).
