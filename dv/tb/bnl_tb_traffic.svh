@@ -7,6 +7,7 @@ bit traffic_running = 0;
 bit table_watch_done = 1;
 int table_reads = 0;
 int node_found_reads = 0;
+bit from_host[logic [63:0]];  // digests of the host frames of a shared source
 
 // TABLE ACCESS
 task automatic table_access(int table_id, table_op_e op, int index, logic [127:0] data,
@@ -142,7 +143,7 @@ endtask
 // numbers from one counter in the order they meet in the decision pipeline,
 // which the model does not know. Each port's frames must still be numbered
 // in order, and no number may be given twice.
-function automatic void check_shared_numbers(mac_t source, const ref bit from_host[logic [63:0]]);
+function automatic void check_shared_numbers(mac_t source);
   bit used[logic [15:0]];
   logic [15:0] previous[2];
   bit have_previous[2];
@@ -199,7 +200,6 @@ task automatic test_worst_rate();
   longint closest;
   int shared_source;
   mac_t host_source;
-  bit from_host[logic [63:0]];
 
   frames = 15000;
   skew = 3;
@@ -282,7 +282,7 @@ task automatic test_worst_rate();
   drain();
 
   step("rate and accounting");
-  if (shared_source != 0) check_shared_numbers(host_source, from_host);
+  if (shared_source != 0) check_shared_numbers(host_source);
   records = 3 * longint'(frames) + host_frames;
   $display("BNL_MEASURE worst_rate_records_per_100_core_cycles=%0.2f",
            100.0 * real'(records) / real'(window));
