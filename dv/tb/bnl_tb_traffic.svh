@@ -123,6 +123,10 @@ function automatic longint lan_lost(int port);
   return port == 0 ? lan_a_in.frames_lost : lan_b_in.frames_lost;
 endfunction
 
+function automatic longint lan_in_fault(int port);
+  return port == 0 ? lan_a_in.frames_in_fault : lan_b_in.frames_in_fault;
+endfunction
+
 function automatic longint remote_faults_sent(int port);
   return port == 0 ? lan_a_out.remote_fault_words : lan_b_out.remote_fault_words;
 endfunction
@@ -317,7 +321,8 @@ endtask
 // Both LANs run the same random frames at line rate, LAN A ahead by a few
 // frames. The link of one LAN drops in mid-frame, stays down while the
 // stream goes on and comes back in mid-stream. Frames due on it while it is
-// down are lost on the wire. Interlink frames at about half the line rate,
+// down are lost on the wire, and those that start before the receiver has
+// seen 128 columns without a fault must be dropped there. Interlink frames at about half the line rate,
 // and a burst of host frames that builds a queue on both LANs just before
 // the drop, give the failing LAN frames to flush.
 task automatic test_lan_fail_live(int port);
@@ -336,6 +341,7 @@ task automatic test_lan_fail_live(int port);
   longint drop_offered;
   longint unsigned truncated;
   longint unsigned code_errors;
+  longint unsigned disabled;
   longint unsigned flushed;
   longint unsigned refused;
   longint unsigned stomped;
@@ -397,12 +403,19 @@ task automatic test_lan_fail_live(int port);
   step("losses, duplicates and cells");
   read_port_mib(port, MIB_RX_TRUNCATED, truncated);
   read_port_mib(port, MIB_RX_CODE_ERRORS, code_errors);
+  read_port_mib(port, MIB_RX_DISABLED, disabled);
   read_port_mib(port, MIB_FLUSHED, flushed);
   read_port_mib(port, MIB_TX_STOMPED, stomped);
   read_admit_drops(port, refused);
   read_box(MIB_DROP_EVICTIONS, evictions);
   if (truncated != 1 || code_errors != 0) begin
     tb_fail($sformatf("cut frame counted %0d truncated, %0d code errors", truncated, code_errors));
+  end
+  if (disabled != longint'(lan_in_fault(port))) begin
+    tb_fail(
+        $sformatf(
+        "%0d frames started in the fault window, %0d counted disabled", lan_in_fault(port), disabled
+        ));
   end
 
   // A frame cut on the wire by the drop may be counted both as flushed and
@@ -420,8 +433,10 @@ task automatic test_lan_fail_live(int port);
 
   interlink_missing = port_missing(PortInterlink);
   duplicates = interlink_excess();
+  $display("BNL_INFO %0d frames lost on the wire, %0d started in the fault window", lan_lost(port),
+           lan_in_fault(port));
   $display("BNL_MEASURE %s_unique_frames=%0d", name, total);
-  $display("BNL_MEASURE %s_lost_on_failed_lan=%0d", name, lan_lost(port) + 1);
+  $display("BNL_MEASURE %s_lost_on_failed_lan=%0d", name, lan_lost(port) + 1 + lan_in_fault(port));
   $display("BNL_MEASURE %s_interlink_losses=%0d", name, interlink_missing);
   $display("BNL_MEASURE %s_interlink_duplicates=%0d", name, duplicates);
   $display("BNL_MEASURE %s_evictions=%0d", name, evictions);

@@ -32,15 +32,20 @@ module bnl_xgmii_driver (
   longint cycle = 0;
   longint frames_sent = 0;
   longint frames_lost = 0;
+  longint frames_in_fault = 0;  // started while the receiver still signals the fault
   longint position = 0;
 
-  // Link drop and return in mid-stream
-  localparam int ClearColumns = 136;  // fault-free columns sent before the next start
+  // LINK DROP AND RETURN
+  // The receiver signals a fault until 128 columns pass without a fault
+  // sequence. A start up to column 120 is dropped there, and a start in the
+  // columns around the limit is moved past them.
+  localparam int FaultColumns = 128;
+  localparam int GuardColumns = 8;
   bit drop_request = 0;
   bit in_frame = 0;
   int frame_symbols_out = 0;
-  int quiet_columns = 0;
   int silent_bytes = 0;
+  int columns_since_fault = 1 << 30;
 
   // QUEUE ACCESS
   function automatic void push(xgmii_item item);
@@ -67,13 +72,13 @@ module bnl_xgmii_driver (
 
   function automatic void restore_link();
     link_fault = 0;
-    quiet_columns = ClearColumns;
   endfunction
 
   // SYMBOL STREAM
   function automatic void put(logic ctl, logic [7:0] value, bit first = 0, bit last = 0);
     lanes.push_back({first, last, ctl, value});
     position++;
+    if (position % 4 == 0 && columns_since_fault < (1 << 30)) columns_since_fault++;
   endfunction
 
   function automatic void put_idle(int count);
@@ -85,6 +90,7 @@ module bnl_xgmii_driver (
     put(1'b0, 8'h00);
     put(1'b0, 8'h00);
     put(1'b0, 8'h01);
+    columns_since_fault = 0;
   endfunction
 
   // Gap after a terminate, with the deficit idle count keeping the next
@@ -110,6 +116,16 @@ module bnl_xgmii_driver (
   function automatic void put_frame(xgmii_item item);
     int count;
     if (item.lane4 && position % 8 == 0) put_idle(4);
+    if (lose_while_down) begin
+      while (columns_since_fault + 1 > FaultColumns - GuardColumns &&
+             columns_since_fault + 1 <= FaultColumns + GuardColumns) begin
+        put_idle(4);
+      end
+      if (columns_since_fault + 1 <= FaultColumns - GuardColumns) begin
+        item.unmodelled = 1;
+        frames_in_fault++;
+      end
+    end
     count = item.data.size();
     if (item.truncate_at >= 0 && item.truncate_at < count) count = item.truncate_at;
     put(1'b1, CharStart, 1'b1);
@@ -137,7 +153,6 @@ module bnl_xgmii_driver (
     while (silent_bytes >= 4) begin
       if (link_fault) put_fault_word();
       else put_idle(4);
-      if (quiet_columns > 0) quiet_columns--;
       silent_bytes -= 4;
     end
     frames_lost++;
@@ -146,13 +161,10 @@ module bnl_xgmii_driver (
   function automatic void refill();
     bit due;
     due = !paused && pending.size() > 0;
-    if (due && (pending[0].lost || ((link_fault || quiet_columns > 0) && lose_while_down))) begin
+    if (due && (pending[0].lost || (link_fault && lose_while_down))) begin
       put_silent(pending.pop_front());
     end else if (link_fault) begin
       put_fault_word();
-    end else if (quiet_columns > 0) begin
-      put_idle(4);
-      quiet_columns--;
     end else if (due) begin
       put_frame(pending.pop_front());
     end else begin
