@@ -240,7 +240,8 @@ their results are those of the regression, not of this table. A part marked
        mid-frame, loses the frames due while it is down and brings it back in
        mid-stream, and the box met every check with either LAN failing: no
        frame lost or duplicated at the interlink, the cut frame counted as
-       truncated, and every frame the failed LAN did not send counted.
+       truncated, a frame that started inside the fault window counted as
+       disabled, and every frame the failed LAN did not send counted.
      - ``top_lan_b_fail_live``, ``top_lan_a_fail_live``, ``top_lan_b_dead``
    * - DR-28
      - ``top_seq_wrap_twice`` left out 5% of the LAN B copies, so LAN B ran

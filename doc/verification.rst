@@ -34,7 +34,10 @@ Verilator 5.052 (for coverage). It uses no UVM and no constrained
        corruption, link faults and link drops in mid-frame. A frame lost on
        the wire, or due while the link is down, still takes its time there
        as idle or fault columns, so the other LAN keeps its skew. A dropped
-       link returns in mid-stream after 136 fault-free columns. The monitor
+       link returns in mid-stream, and a frame that starts within 120
+       columns of the last fault sequence is marked as one the receiver must
+       drop. No start is placed within 8 columns of the 128-column limit. The
+       monitor
        checks preamble, gap and FCS of every transmitted frame and records
        the start edge of PTP frames.
    * - AXI4-Lite master
@@ -228,7 +231,8 @@ The top-level tests are listed in ``dv/top/tests.list``.
        and returns in mid-stream, 5,500 frames in all. Every unique frame
        must reach the interlink once, or twice only for a counted eviction.
        The cut frame must be counted in ``MIB_RX_TRUNCATED`` alone and never
-       forwarded. Each frame that the failed LAN did not send must be counted
+       forwarded, and the frames that start while the receiver still
+       signals the fault must be counted in ``MIB_RX_DISABLED``. Each frame that the failed LAN did not send must be counted
        as flushed, refused or stomped (a frame cut on the wire may be counted
        both flushed and stomped), some must have been flushed, and the
        allocated cells, read in ``FREE_CELLS``, must return to their idle
@@ -367,7 +371,7 @@ Results
 
 These figures come from the logs of ``make test`` at commit f257f3a, and
 those of the last five rows from ``make test`` and ``make test-long`` at
-commit ed222e5. They shift a little as the RTL changes.
+commits ed222e5 and e6035fb (the two live failure tests). They shift a little as the RTL changes.
 
 .. list-table::
    :header-rows: 1
@@ -398,13 +402,14 @@ commit ed222e5. They shift a little as the RTL changes.
        interlink and host records (one per 15 cycles), with the same
        outcome.
    * - ``top_lan_b_fail_live``
-     - 5,500 frames, 3,001 of them lost on LAN B while it was down (the cut
-       one included). None lost or duplicated at the interlink and no
-       eviction. LAN B flushed 28 frames, refused 1,638 and stomped one.
+     - 5,500 frames, 3,001 of them lost on LAN B: 2,999 while it was down,
+       the cut one, and one dropped in the fault window after the return. None
+       lost or duplicated at the interlink and no eviction. LAN B flushed 28
+       frames, refused 1,638 and stomped one.
    * - ``top_lan_a_fail_live``
-     - 5,500 frames, 3,001 of them lost on LAN A. None lost or duplicated at
-       the interlink and no eviction. LAN A flushed 31 frames, refused 1,640
-       and stomped one.
+     - 5,500 frames, 3,001 of them lost on LAN A in the same way. None lost
+       or duplicated at the interlink and no eviction. LAN A flushed 31
+       frames, refused 1,640 and stomped one.
    * - ``top_seq_wrap_twice``
      - 140,000 frames with 6,924 LAN B copies lost, 5 evictions, no unique
        frame lost and no extra delivery.
