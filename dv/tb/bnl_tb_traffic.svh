@@ -297,6 +297,7 @@ task automatic test_worst_rate();
   $display("BNL_INFO %0d records in %0d core cycles: %0d per LAN, %0d interlink, %0d host",
            records, window, frames, frames, host_frames);
   $display("BNL_INFO closest LAN A and LAN B frame ends %0d core cycles apart", closest);
+  if (closest > 2) tb_fail("LAN A and LAN B frames never ended within two core cycles");
   $display("BNL_INFO %0d table accesses, node entry found %0d times", table_reads,
            node_found_reads);
   if (node_found_reads == 0) tb_fail("the DAN's node entry was never found by a search");
