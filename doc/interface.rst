@@ -216,8 +216,17 @@ Resets
 Each clock domain has its own reset, and the core domain has a second one for
 its bus interfaces. Any reset may be asserted alone, at any time, for one
 cycle or more, and the others keep running. No port accepts a transfer while
-the logic behind it is in reset, and a transfer offered in the first cycle
-after a reset ends is handled by the rules below like any other.
+the logic behind it is in reset.
+
+The block registers ``rst_core`` and ``rst_bus`` once before they reach any
+logic, so no path runs from a reset pin to an output pin. Each core-domain
+reset therefore acts one ``clk_core`` cycle after its pin: the logic behind
+it is in reset, and every ready output it gates is low, in the cycle after
+each cycle in which the pin is sampled high. A transfer that completes in the
+first cycle of a reset on the pin counts as accepted just before the reset,
+and a transfer offered in the second cycle after the pin falls is handled by
+the rules below like any other. Cycle counts after a core-domain reset in
+this document start from the registered reset.
 
 Core reset (``rst_core``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~

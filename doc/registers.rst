@@ -555,8 +555,9 @@ Host stream and register resets
 
 The AXI4-Lite slave and the handshake state of both stream adapters are reset
 by ``rst_bus``. The rest of the block is reset by the core reset. The two may
-be asserted alone or together, and every ready output is low while either of
-them is asserted.
+be asserted alone or together. Both are registered inside the block, so every
+ready output is low in the cycle after each cycle in which either pin is
+sampled high, as described under Resets in ``doc/interface.rst``.
 
 A core reset alone has these effects:
 
@@ -582,8 +583,8 @@ A bus reset alone has these effects:
 - A register write in progress in the core side is completed, but its
   response is dropped. A counter read that has not yet reached the counter
   RAM is dropped, and one that has is completed without a response. The
-  AXI4-Lite ready outputs stay low until the core side is idle, at most six
-  cycles after the bus reset is first asserted.
+  AXI4-Lite ready outputs stay low until the core side is idle, at most seven
+  cycles after ``rst_bus`` is first sampled high.
 
-A transfer offered in the first cycle after either reset ends is accepted
-normally, unless one of the waits above is still in progress.
+A transfer offered in the second cycle after either reset pin falls is
+accepted normally, unless one of the waits above is still in progress.

@@ -70,6 +70,18 @@ module bnl_top
     input  logic                    m_axis_tready
 );
 
+  // RESET REGISTERS
+  // Both core-domain resets pass one register before they reach any logic. The
+  // ready outputs are gated by the registered resets, so no path runs from a
+  // reset pin to an output pin.
+  logic rst_core_q;
+  logic rst_bus_q;
+
+  always_ff @(posedge clk_core) begin
+    rst_core_q <= rst_core;
+    rst_bus_q  <= rst_bus;
+  end
+
   // PORT SIGNAL GROUPS
   logic [NumXgmii-1:0] port_clk;
   logic [NumXgmii-1:0] port_rst;
@@ -137,7 +149,7 @@ module bnl_top
         .PortIndex(p)
     ) u_port (
         .clk_core (clk_core),
-        .rst_core (rst_core),
+        .rst_core (rst_core_q),
         .port_clk (port_clk[p]),
         .port_rst (port_rst[p]),
         .xgmii_rxd(port_rxd[p]),
@@ -157,7 +169,7 @@ module bnl_top
   // TIME
   bnl_tsu u_tsu (
       .clk       (clk_core),
-      .rst       (rst_core),
+      .rst       (rst_core_q),
       .cfg       (cfg_bus),
       .port_cycle(port_cycle),
       .time_bus  (time_bus)
@@ -166,7 +178,7 @@ module bnl_top
   // INGRESS ARBITER AND PARSER
   bnl_ingress u_ingress (
       .clk     (clk_core),
-      .rst     (rst_core),
+      .rst     (rst_core_q),
       .cfg     (cfg_bus),
       .link    (link),
       .time_bus(time_bus),
@@ -181,7 +193,7 @@ module bnl_top
   // SHARED BUFFER
   bnl_bufmgr u_bufmgr (
       .clk   (clk_core),
-      .rst   (rst_core),
+      .rst   (rst_core_q),
       .cfg   (cfg_bus),
       .link  (link),
       .wr    (wr),
@@ -199,8 +211,8 @@ module bnl_top
   // DECISION PIPELINE AND TABLES
   bnl_decide u_decide (
       .clk       (clk_core),
-      .rst       (rst_core),
-      .rst_bus   (rst_bus),
+      .rst       (rst_core_q),
+      .rst_bus   (rst_bus_q),
       .cfg       (cfg_bus),
       .time_bus  (time_bus),
       .rec       (rec_bus),
@@ -215,7 +227,7 @@ module bnl_top
   // FORWARDING AND EGRESS QUEUES
   bnl_fwd u_fwd (
       .clk   (clk_core),
-      .rst   (rst_core),
+      .rst   (rst_core_q),
       .cfg   (cfg_bus),
       .link  (link),
       .admit (admit),
@@ -229,7 +241,7 @@ module bnl_top
   // EGRESS EDITOR
   bnl_editor u_editor (
       .clk     (clk_core),
-      .rst     (rst_core),
+      .rst     (rst_core_q),
       .cfg     (cfg_bus),
       .link    (link),
       .time_bus(time_bus),
@@ -242,7 +254,7 @@ module bnl_top
   // SUPERVISION
   bnl_sup u_sup (
       .clk     (clk_core),
-      .rst     (rst_core),
+      .rst     (rst_core_q),
       .cfg     (cfg_bus),
       .link    (link),
       .time_bus(time_bus),
@@ -258,8 +270,8 @@ module bnl_top
       .NumEventSources(NumEventSources)
   ) u_mgmt (
       .clk           (clk_core),
-      .rst           (rst_core),
-      .rst_bus       (rst_bus),
+      .rst           (rst_core_q),
+      .rst_bus       (rst_bus_q),
       .s_axil_awaddr (s_axil_awaddr),
       .s_axil_awprot (s_axil_awprot),
       .s_axil_awvalid(s_axil_awvalid),
