@@ -1,28 +1,15 @@
 #!/usr/bin/env bash
-# Synthesis of one build of bnl_top onto ASAP7, slow corner, with the RAM macros.
-# Usage: tools/synth.sh BUILD OUT_DIR
+# Usage: tools/synth.sh BUILD OUT_DIR [KEPT_MODULE ..]
 set -euo pipefail
-build=${1:-default}
-out=${2:-build/synth/$build}
-platform=${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow scripts}/platforms/asap7
-libs=$platform/lib/NLDM
-mkdir -p "$out/lib"
+build=${1:?build name of rtl/build}
+out=${2:?output folder}
+shift 2
+: "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow scripts}"
+threads=${SYNTH_THREADS:-4}
+mkdir -p "$out"
 
-# Standard cells first (they set the time unit), then the RAM macros.
-lib_args=()
-for name in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
-  SIMPLE_RVT_SS_nldm_211120; do
-  gunzip -c "$libs/asap7sc7p5t_$name.lib.gz" > "$out/lib/$name.lib"
-  lib_args+=(--lib "$out/lib/$name.lib")
-done
-lib_args+=(--lib "$libs/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib")
-for macro in fakeram7_64x256 fakeram7_128x64 fakeram7_256x256 fakeram7_256x32 \
-  fakeram7_2048x39 fakeregfile_128x64; do
-  lib_args+=(--lib "$libs/$macro.lib")
-done
+gatesyn tools/synth.tcl "$build" "$out" "$threads" "$@" 2>&1 | tee "$out/synth.log"
 
-gatesyn --top bnl_top "${lib_args[@]}" --threads "$(nproc)" \
-  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-  --sdc syn/bnl_top.sdc --same-polarity -o "$out/bnl_top.v" \
-  +define+BNL_MACRO_RAMS -f "rtl/build/$build.f" rtl/common/bnl_ram_sp_macro.sv \
-  rtl/common/bnl_ram_1r1w_macro.sv 2>&1 | tee "$out/synth.log"
+# Warnings that let simulation and the netlist differ are design defects.
+grep -E '^Warning' "$out/synth.log" | sort | uniq -c | sort -rn > "$out/warnings.txt" || true
+grep -E '^Note: \[FLOW-04[0-6]\]' "$out/synth.log" > "$out/summary.txt"

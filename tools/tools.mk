@@ -19,3 +19,6 @@ endef
 
 # make synth and make pnr
 SYNTH_SCRIPT := tools/synth.sh
+
+# make pnr
+PNR_SCRIPT := tools/pnr.sh

@@ -1,0 +1,120 @@
+#!/usr/bin/env python3
+"""Check one place-and-route run from its reports and print its figures.
+
+Fails on a missing report or section, a line it cannot parse, a negative
+slack, an unrouted net or a router DRC violation.
+"""
+import os
+import re
+import sys
+
+SLACK = re.compile(r"slack (\w+) (setup|hold) worst (-?[\d.]+) ps total (-?[\d.]+) ps$")
+ROUTE_VIOLATIONS = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
+NETS = re.compile(r"nets signal (\d+) unrouted (\d+)$")
+CELLS = re.compile(r"cells logic (\d+) macros (\d+)$")
+DRC_START = re.compile(r"violation type:")
+DRC_DETAIL = re.compile(r"\s+(srcs:|bbox|comment:|type:|layer:)")
+CORNERS = ("WC", "BC")
+
+
+def fail(errors, message):
+    errors.append(message)
+
+
+def read(path, errors):
+    if not os.path.isfile(path):
+        fail(errors, f"missing report {path}")
+        return None
+    with open(path, errors="replace") as handle:
+        return handle.read().splitlines()
+
+
+def main():
+    work, name = sys.argv[1], sys.argv[2]
+    reports = os.path.join(work, "reports", "asap7", name, "base")
+    errors = []
+    figures = {"unit": name}
+
+    # Flow exit and wall time
+    wall = read(os.path.join(work, "wall_seconds"), errors)
+    if wall is not None:
+        if len(wall) != 2 or not wall[0].isdigit() or not wall[1].startswith("flow exit "):
+            fail(errors, f"cannot parse {work}/wall_seconds")
+        else:
+            figures["wall_min"] = f"{int(wall[0]) / 60:.1f}"
+            if wall[1] != "flow exit 0":
+                fail(errors, f"the flow stopped with {wall[1]}")
+
+    # Slack, routing and cells
+    signoff = read(os.path.join(reports, "bnl_signoff.txt"), errors)
+    slacks = {}
+    if signoff is not None:
+        for line in signoff:
+            line = line.strip()
+            if not line:
+                continue
+            match = SLACK.match(line)
+            if match:
+                corner, check, worst, total = match.groups()
+                slacks[(corner, check)] = (float(worst), float(total))
+                continue
+            match = NETS.match(line)
+            if match:
+                figures["nets"] = int(match.group(1))
+                figures["unrouted"] = int(match.group(2))
+                continue
+            match = CELLS.match(line)
+            if match:
+                figures["cells"] = int(match.group(1))
+                figures["macros"] = int(match.group(2))
+                continue
+            fail(errors, f"unparsed line in bnl_signoff.txt: {line}")
+        for corner in CORNERS:
+            for check in ("setup", "hold"):
+                if (corner, check) not in slacks:
+                    fail(errors, f"no {check} slack of corner {corner}")
+                    continue
+                worst, total = slacks[(corner, check)]
+                figures[f"{corner}_{check}"] = f"{worst:.1f}/{total:.1f}"
+                if worst < 0 or total < 0:
+                    fail(errors, f"negative {check} slack at {corner}: worst {worst} total {total}")
+        for key in ("nets", "cells"):
+            if key not in figures:
+                fail(errors, f"no {key} line in bnl_signoff.txt")
+        if figures.get("unrouted", 0):
+            fail(errors, f"{figures['unrouted']} nets without wires")
+
+    # Router DRC
+    drc = read(os.path.join(reports, "5_route_drc.rpt"), errors)
+    if drc is not None:
+        violations = 0
+        for line in drc:
+            if not line.strip():
+                continue
+            if DRC_START.match(line):
+                violations += 1
+            elif not DRC_DETAIL.match(line):
+                fail(errors, f"unparsed line in 5_route_drc.rpt: {line}")
+        figures["drc"] = violations
+        if violations:
+            fail(errors, f"{violations} router DRC violations")
+
+    # The report is empty when the router ends clean, so its log must agree.
+    route_log = read(os.path.join(work, "logs", "asap7", name, "base", "5_2_route.log"), errors)
+    if route_log is not None:
+        counts = [int(m.group(1)) for m in map(ROUTE_VIOLATIONS.search, route_log) if m]
+        if not counts:
+            fail(errors, "no final violation count in 5_2_route.log")
+        elif drc is not None and counts[-1] != figures["drc"]:
+            fail(errors, f"router log ends with {counts[-1]} violations, report has {figures['drc']}")
+
+    print(" ".join(f"{key}={value}" for key, value in figures.items()))
+    for error in errors:
+        print(f"FAIL {name}: {error}")
+    if not errors:
+        print(f"PASS {name}")
+    return 1 if errors else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
