@@ -6,7 +6,8 @@ BUILDS := default pnr min max
 
 include tools/tools.mk
 
-.PHONY: ci lint test elab model formal formal-ci coverage mutants mutants-ci synth synth-pnr clean
+.PHONY: ci lint test elab model formal formal-ci coverage mutants mutants-ci synth synth-pnr \
+  synth-check pnr clean
 
 # Units whose planted faults are all caught or waived. The management block
 # joins when a test catches its survivor.
@@ -55,12 +56,36 @@ formal-ci:
 coverage:
 	$(PYTHON) dv/scripts/coverage.py --jobs $(JOBS)
 
-# SYNTHESIS (outside CI)
+# SYNTHESIS AND LAYOUT (outside CI)
 synth:
 	$(SYNTH_SCRIPT) default build/synth/default
 
 synth-pnr:
 	$(SYNTH_SCRIPT) pnr build/synth/pnr
+
+# No combinational path may run from an input pin to an output pin of a
+# netlist that make synth or make synth-pnr wrote.
+SYNTH_CHECK_BUILDS ?= pnr default
+synth-check:
+	set -e; for build in $(SYNTH_CHECK_BUILDS); do \
+	  NETLIST=build/synth/$$build/bnl_top.v sta -no_init -no_splash -exit syn/pin_to_pin.tcl \
+	    | grep -v '^Warning 1212' | tee build/synth/$$build/pin_to_pin.log; \
+	  test $${PIPESTATUS[0]} -eq 0; done
+
+# Units of the place-and-route build, each laid out alone, smallest first.
+# PNR_UNITS may name a subset, as NAME:MODULE of the hierarchical netlist. The
+# module names with a suffix are the variants that synthesis writes of a
+# module with more than one set of parameters. The decision pipeline holds the
+# three hashed tables, so it has no run of its own until they have abstracts.
+PNR_KEPT_MODULES := bnl_port bnl_tsu bnl_ingress bnl_bufmgr bnl_decide bnl_hash_table bnl_fwd \
+  bnl_editor bnl_sup bnl_mgmt
+PNR_UNITS ?= tsu:bnl_tsu sup:bnl_sup ingress:bnl_ingress port_lan:bnl_port__30a1cd59 \
+  port_interlink:bnl_port__2878cced editor:bnl_editor mgmt:bnl_mgmt \
+  drop_table:bnl_hash_table__52827def bufmgr:bnl_bufmgr fwd:bnl_fwd \
+  proxy_table:bnl_hash_table__723f9295 node_table:bnl_hash_table__224660da
+pnr:
+	$(SYNTH_SCRIPT) pnr build/synth/units $(PNR_KEPT_MODULES)
+	$(PNR_SCRIPT) build/synth/units/bnl_top.v $(PNR_UNITS)
 
 # PROTOCOL MODELS (outside CI)
 model:

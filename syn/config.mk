@@ -1,0 +1,38 @@
+# Place and route of one unit of bnl_top on ASAP7 with the RAM macros.
+# UNIT_MODULE names the module in the netlist UNIT_NETLIST, and UNIT_NAME the run.
+BNL_SYN := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT_MODULE)
+export DESIGN_NICKNAME = $(UNIT_NAME)
+export SYNTH_NETLIST_FILES = $(UNIT_NETLIST)
+export VERILOG_FILES = $(UNIT_NETLIST)
+export SDC_FILE = $(BNL_SYN)bnl_unit.sdc
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+
+# RAM macros
+BNL_MACROS = fakeram7_64x256 fakeram7_128x64 fakeram7_256x256 fakeram7_256x32 \
+  fakeram7_2048x39 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(BNL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(BNL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+
+# The configuration bus gives the small units more pins than the edge of a die
+# sized by their cells holds at every second track.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Hooks
+export PRE_CTS_TCL = $(BNL_SYN)time_resets.tcl
+export POST_FINAL_REPORT_TCL = $(BNL_SYN)signoff_report.tcl
