@@ -465,8 +465,12 @@ The synthesized netlist runs ``top_smoke``, and started from unknown values
 it must leave reset with every control output known. A release also needs
 each routed block with no router DRC violation and no negative setup or hold
 slack at the slow and fast corners, and an equivalence proof of each routed
-netlist against its RTL. None of these has been run, and ``top_smoke`` is not
-yet written.
+netlist against its RTL. ``make pnr`` lays out twelve units of the
+place-and-route build alone, and eleven pass. The management unit fails on
+router DRC, and the decision pipeline has no run of its own (see below).
+``make synth-check`` finds no path from an input pin to an output pin of
+either netlist. The netlist simulation, the top-level layout and the proofs
+have not been run, and ``top_smoke`` is not yet written.
 
 Known issues
 ------------
@@ -516,10 +520,28 @@ The open issues of the regression are listed below.
   every read.
 - Supervision frames that the host sends take the highest class, like those
   the box builds, because the admission request cannot tell them apart.
-- The release flow has not been run: place and route, the routed equivalence
-  proofs, gate-level simulation of the netlist and timing at the slow and fast
-  corners. The full-size build has not been synthesized (``make synth``).
-  ``make synth-pnr`` meets 1,739 ps on the place-and-route build by the
-  synthesis tool's estimate of the layout, with 2 ps to spare, in 485,217
-  cells, which is above the 40,000 cells at which the flow must go unit by
-  unit.
+- The release flow is incomplete. The routed equivalence proofs and
+  gate-level simulation of the netlist have not been run. ``make pnr`` lays
+  out the units of the place-and-route build one at a time (results in
+  ``README.rst``), but the whole block has not been assembled and laid out,
+  so the paths between units are timed only by synthesis. Each unit's ports
+  take 40% of the period on either side, as the pins of ``bnl_top`` do,
+  which has not been checked against the units' real neighbours.
+- The decision pipeline (``bnl_decide``) has no layout of its own. It holds
+  the three hashed tables, and the flow has no abstracts of them yet, so its
+  own logic could only be laid out together with all three tables (about
+  230,000 cells). Each table is laid out in a run of its own.
+- The management unit (``bnl_mgmt``) does not route clean. ``make pnr``
+  leaves 406 spacing faults on M4, all at the signal-pin edge of one of the
+  two ``fakeregfile_128x64`` macros that hold the counters. The macro's pins
+  end 24 nm from its own M4 power stripes, and the router's access wires end
+  too close to those. Every net is routed and both corners meet setup and
+  hold. Via-in-pin access on M4 left the same count, a grid with the macro
+  straps kept off the pin edge left 413, and the platform's grid for blocks
+  with macros routed clean but left both macros unpowered. The counter store
+  may have to move onto another macro.
+- On both builds the core clock passes synthesis only by the tool's estimate
+  of the layout (92 ps to spare on the full-size build, 40 ps on the
+  place-and-route build, ``make synth`` and ``make synth-pnr``). Timed with ideal clocks and
+  wires by fan-out alone they miss by 74 ps and 57 ps, so a layout of the
+  whole block may still miss 1,739 ps.
