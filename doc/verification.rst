@@ -528,9 +528,12 @@ The open issues of the regression are listed below.
   take 40% of the period on either side, as the pins of ``bnl_top`` do,
   which has not been checked against the units' real neighbours.
 - The decision pipeline (``bnl_decide``) has no layout of its own. It holds
-  the three hashed tables, and the flow has no abstracts of them yet, so its
-  own logic could only be laid out together with all three tables (about
-  230,000 cells). Each table is laid out in a run of its own.
+  the three hashed tables, each laid out in a run of its own, so its own
+  logic must take the tables as blocks. A trial with the abstracts of the
+  three table runs stopped in the power grid, where the tables' M7 wiring
+  blocks the parent's M6 straps. The tables have to be laid out again as
+  blocks, with fewer routing layers and power pins for the parent, before
+  the decision pipeline can be placed.
 - The management unit (``bnl_mgmt``) does not route clean. ``make pnr``
   leaves 406 spacing faults on M4, all at the signal-pin edge of one of the
   two ``fakeregfile_128x64`` macros that hold the counters. The macro's pins
