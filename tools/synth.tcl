@@ -1,4 +1,3 @@
-# gatesyn script: bnl_top onto ASAP7 at the slow corner, with the RAM macros.
 # Words: BUILD OUT_DIR THREADS [KEPT_MODULE ..]
 lassign $argv build out threads
 set kept [lrange $argv 3 end]
