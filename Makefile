@@ -76,7 +76,8 @@ synth-check:
 # PNR_UNITS may name a subset, as NAME:MODULE of the hierarchical netlist. The
 # module names with a suffix are the variants that synthesis writes of a
 # module with more than one set of parameters. The decision pipeline holds the
-# three hashed tables, so it has no run of its own until they have abstracts.
+# three hashed tables, so it has no run of its own until they are laid out as
+# blocks.
 PNR_KEPT_MODULES := bnl_port bnl_tsu bnl_ingress bnl_bufmgr bnl_decide bnl_hash_table bnl_fwd \
   bnl_editor bnl_sup bnl_mgmt
 PNR_UNITS ?= tsu:bnl_tsu sup:bnl_sup ingress:bnl_ingress port_lan:bnl_port__30a1cd59 \

@@ -1,7 +1,7 @@
-# Place and route of one unit of bnl_top on ASAP7 with the RAM macros.
-# UNIT_MODULE names the module in the netlist UNIT_NETLIST, and UNIT_NAME the run.
 BNL_SYN := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
+# Unit
+# UNIT_MODULE names the module in the netlist UNIT_NETLIST, and UNIT_NAME the run.
 export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT_MODULE)
 export DESIGN_NICKNAME = $(UNIT_NAME)

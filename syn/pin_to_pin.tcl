@@ -1,5 +1,3 @@
-# Lists every combinational path from an input pin of bnl_top to an output pin
-# of the synthesized netlist, timed or not, and fails if there is one.
 set netlist $::env(NETLIST)
 set libs $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
@@ -18,6 +16,8 @@ link_design bnl_top
 read_sdc [file dirname [info script]]/bnl_top.sdc
 
 # PATHS
+# Every combinational path from an input pin to an output pin, timed or not,
+# fails the check.
 set paths [find_timing_paths -from [all_inputs -no_clocks] -to [all_outputs] -unconstrained \
   -group_path_count 1000 -endpoint_path_count 1000]
 if {[llength $paths]} {

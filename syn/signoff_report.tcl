@@ -1,8 +1,7 @@
-# Worst and total slack of each corner, and the nets left without wires, in
-# one file for the run's check.
 set report [open $::env(REPORTS_DIR)/bnl_signoff.txt w]
 
 # SLACK BY CORNER
+# The figures go to one file, which tools/pnr_check.py reads.
 foreach corner $::env(CORNERS) {
   set scene [sta::find_scene $corner]
   foreach {check min_max} {setup max hold min} {
