@@ -22,3 +22,6 @@ SYNTH_SCRIPT := tools/synth.sh
 
 # make gate and make gate-pnr
 GATE_SCRIPT := tools/gate.sh
+
+# make pnr
+PNR_SCRIPT := tools/pnr.sh
