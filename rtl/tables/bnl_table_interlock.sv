@@ -39,13 +39,15 @@ module bnl_table_interlock
 
   recent_t [Window-1:0] recent;
 
-  function automatic logic conflicts(input logic [TableBanks-1:0] banks,
+  // The window is an argument, so that a write leaving it wakes every caller.
+  function automatic logic conflicts(input recent_t [Window-1:0] window,
+                                     input logic [TableBanks-1:0] banks,
                                      input logic [TableBanks-1:0][SetW-1:0] sets);
     logic hit;
     hit = 1'b0;
     for (int r = 0; r < Window; r++) begin
       for (int b = 0; b < TableBanks; b++) begin
-        if (recent[r].valid && recent[r].banks[b] && banks[b] && recent[r].sets[b] == sets[b]) begin
+        if (window[r].valid && window[r].banks[b] && banks[b] && window[r].sets[b] == sets[b]) begin
           hit = 1'b1;
         end
       end
@@ -65,10 +67,11 @@ module bnl_table_interlock
   logic [TableBanks-1:0] cand_banks;
 
   assign cand_banks = bank_mask(cand_lookup, cand_bank);
-  assign cand_clear = !cand_use || !conflicts(cand_banks, cand_sets);
+  assign cand_clear = !cand_use || !conflicts(recent, cand_banks, cand_sets);
 
   // REPAIR QUEUE
   localparam int FixCountW = $clog2(FixDepth + 1);
+  localparam int FixIndexW = $clog2(FixDepth);
 
   logic [FixCountW-1:0] fix_count;
   logic [FixCountW-1:0] fix_kept;
@@ -96,9 +99,10 @@ module bnl_table_interlock
         fix_sets[f]  <= fix_sets[f+1];
       end
     end
+    // A push finds a free place, so the count fits the narrower index.
     if (fix_push) begin
-      fix_banks[fix_kept] <= fix_bank;
-      fix_sets[fix_kept]  <= fix_set;
+      fix_banks[FixIndexW'(fix_kept)] <= fix_bank;
+      fix_sets[FixIndexW'(fix_kept)]  <= fix_set;
     end
   end
 
@@ -133,7 +137,7 @@ module bnl_table_interlock
   end
 
   assign scrub_go = slot && !token_go && scrub_want && !conflicts(
-      bank_mask(1'b0, scrub_bank), scrub_sets
+      recent, bank_mask(1'b0, scrub_bank), scrub_sets
   );
   assign fix_pop = scrub_go && fix_ready;
   assign walk_step = scrub_go && !fix_ready;
