@@ -28,11 +28,13 @@ module bnl_ram_1r1w #(
   );
 `else
   // BEHAVIOURAL MODEL
+  // An address past the last entry reads zero, so simulation and the netlist
+  // agree where Depth is no power of two.
   logic [Width-1:0] memory[Depth];
 
   always_ff @(posedge clk) begin
     if (wr_en) memory[wr_addr] <= wr_data;
-    if (rd_en) rd_data <= memory[rd_addr];
+    if (rd_en) rd_data <= (32'(rd_addr) < Depth) ? memory[rd_addr] : '0;
   end
 `endif
 

@@ -19,17 +19,18 @@ module bnl_ram_1r1w_macro #(
   localparam int Columns = (Width + TileW - 1) / TileW;
   localparam int Rows = (Depth + TileD - 1) / TileD;
   localparam int RowW = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam int RowSlots = 1 << RowW;
 
   if (Width * Depth <= 4096) begin : g_flops
     logic [Width-1:0] memory[Depth];
 
     always_ff @(posedge clk) begin
       if (wr_en) memory[wr_addr] <= wr_data;
-      if (rd_en) rd_data <= memory[rd_addr];
+      if (rd_en) rd_data <= (32'(rd_addr) < Depth) ? memory[rd_addr] : '0;
     end
   end else begin : g_tiles
     logic [Columns*TileW-1:0] wide_wdata;
-    logic [Rows-1:0][Columns*TileW-1:0] row_rdata;
+    logic [RowSlots-1:0][Columns*TileW-1:0] row_rdata;
     logic [RowW-1:0] read_row;
     logic [RowW-1:0] write_row;
     logic [RowW-1:0] read_row_q;
@@ -43,6 +44,12 @@ module bnl_ram_1r1w_macro #(
     end
 
     assign rd_data = Width'(row_rdata[read_row_q]);
+
+    // Row numbers past the last row read zero, so the read index never passes
+    // the end of row_rdata.
+    for (genvar r = Rows; r < RowSlots; r++) begin : g_no_row
+      assign row_rdata[r] = '0;
+    end
 
     for (genvar r = 0; r < Rows; r++) begin : g_row
       for (genvar c = 0; c < Columns; c++) begin : g_column

@@ -26,6 +26,8 @@ module bnl_ram_sp #(
   );
 `else
   // BEHAVIOURAL MODEL
+  // An address past the last entry reads zero, so simulation and the netlist
+  // agree where Depth is no power of two.
   logic [Width-1:0] memory[Depth];
 
   always_ff @(posedge clk) begin
@@ -33,7 +35,7 @@ module bnl_ram_sp #(
       if (we) begin
         memory[addr] <= wdata;
       end else begin
-        rdata <= memory[addr];
+        rdata <= (32'(addr) < Depth) ? memory[addr] : '0;
       end
     end
   end

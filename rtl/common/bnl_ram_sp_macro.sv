@@ -26,6 +26,7 @@ module bnl_ram_sp_macro #(
   localparam int Columns = (Width + TileW - 1) / TileW;
   localparam int Rows = (Depth + TileD - 1) / TileD;
   localparam int RowW = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam int RowSlots = 1 << RowW;
 
   if (MacroKind == 0) begin : g_flops
     logic [Width-1:0] memory[Depth];
@@ -35,13 +36,13 @@ module bnl_ram_sp_macro #(
         if (we) begin
           memory[addr] <= wdata;
         end else begin
-          rdata <= memory[addr];
+          rdata <= (32'(addr) < Depth) ? memory[addr] : '0;
         end
       end
     end
   end else begin : g_tiles
     logic [Columns*TileW-1:0] wide_wdata;
-    logic [Rows-1:0][Columns*TileW-1:0] row_rdata;
+    logic [RowSlots-1:0][Columns*TileW-1:0] row_rdata;
     logic [RowW-1:0] row;
     logic [RowW-1:0] read_row;
     logic [TileAddrW-1:0] tile_addr;
@@ -56,6 +57,12 @@ module bnl_ram_sp_macro #(
     end
 
     assign rdata = Width'(row_rdata[read_row]);
+
+    // Row numbers past the last row read zero, so the read index never passes
+    // the end of row_rdata.
+    for (genvar r = Rows; r < RowSlots; r++) begin : g_no_row
+      assign row_rdata[r] = '0;
+    end
 
     for (genvar r = 0; r < Rows; r++) begin : g_row
       logic row_enable;
