@@ -209,3 +209,17 @@ their results are those of the regression, not of this table. A part marked
      - ``cdc_fifo_fast_write``, ``cdc_fifo_fast_read``,
        ``cdc_fifo_near_equal``, ``cdc_fifo_core_pair`` and their four
        ``cdc_fifo_jitter_*`` forms
+   * - DR-20
+     - A record waits in the set interlock on an older write to its node
+       set, and its own inputs stay unchanged while that write leaves the
+       recent window. The conflict function read the window as a module
+       variable from a continuous assignment, so the netlist releases the
+       record at once, while a simulator that wakes the assignment only on
+       its arguments can hold it, or release it on a stale window.
+     - high
+     - The window is an argument of the conflict function. ``make elab``
+       fails on this warning and on every other one after which simulation
+       and the netlist can differ (``tools/README.rst``).
+     - ``tables_decide_interlock_window`` and ``make elab``. The test also
+       passes without the fix, because the team simulator wakes the
+       assignment when the window changes.

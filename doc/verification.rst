@@ -129,6 +129,12 @@ Their tests are listed in ``dv/tables``, ``dv/bufmgr``, ``dv/mac`` and
    * - ``tables_decide_write_after_search``
      - A supervision write into a free way as soon as a management search
        is answered. The searched entry must not change.
+   * - ``tables_decide_interlock_window``
+     - Both copies of 400 frames of one node, back to back, with scrubbing
+       off. Each record waits on the node entry that the record before it
+       writes, and nothing else changes its inputs while that write leaves
+       the interlock window. Every record must be taken within 20 cycles of
+       being offered, and the outcomes must match the model.
    * - ``bufmgr_random``, ``bufmgr_backpressure``, ``bufmgr_dual_lan_release``
      - The buffer manager with models of its sources, the decision pipeline,
        the queues and the editor: random traffic with oversize frames,

@@ -232,6 +232,16 @@ module bnl_decide_tb;
     end
   endtask
 
+  // Both copies of each frame of one node, back to back. Every record waits on
+  // the node entry written by the record before it, and nothing else changes
+  // the waiting record's inputs while that write leaves the interlock window.
+  task automatic build_interlock_window();
+    for (int i = 0; i < 400; i++) begin
+      add_copy(PORT_LAN_A, 5000 + i, 5000 + i);
+      add_copy(PORT_LAN_B, 5000 + i, 5000 + i);
+    end
+  endtask
+
   // REFERENCE MODEL
   typedef struct {
     bit seq_valid;
@@ -465,6 +475,7 @@ module bnl_decide_tb;
 
   // RECORD DRIVER
   int record_gap;
+  int max_wait;  // cycles a record may be offered before it is taken, 0 for no limit
   int first_taken = -1;
   int last_taken;
   int taken;
@@ -475,11 +486,20 @@ module bnl_decide_tb;
     while (items.size() > 0) begin
       item_t item;
       int gap;
+      int offered;
       item = items.pop_front();
       rec.valid <= 1'b1;
       rec.rec   <= item.rec;
       @(negedge clk);
-      while (!rec.ready) @(negedge clk);
+      offered = 0;
+      while (!rec.ready) begin
+        @(negedge clk);
+        offered++;
+        if (max_wait > 0 && offered > max_wait) begin
+          check(1'b0, $sformatf("record held for %0d cycles", offered));
+          $fatal(1, "%0d checks failed", errors);
+        end
+      end
       @(posedge clk);
       sent.push_back(item);
       if (first_taken < 0) first_taken = cycle;
@@ -722,7 +742,7 @@ module bnl_decide_tb;
 
     // a scrub pass finds nothing left to correct
     counted = seen[Box+MIB_NODE_CORRECTED];
-    cfg.cfg.scrub_enable = 1'b1;
+    cfg.cfg.scrub_enable = !$test$plusargs("no_scrub");
     repeat (2 * DropEntries) @(posedge clk);
     check(seen[Box+MIB_NODE_CORRECTED] == counted, $sformatf(
           "scrub pass corrected %0d node entries after the repairs",
@@ -893,6 +913,7 @@ module bnl_decide_tb;
     if (!$value$plusargs("window=%d", window)) window = 8192;
     if (!$value$plusargs("commit_stall=%d", commit_stall)) commit_stall = 10;
     if (!$value$plusargs("gap=%d", record_gap)) record_gap = 1;
+    if (!$value$plusargs("max_wait=%d", max_wait)) max_wait = 0;
     table_access = $test$plusargs("table_access");
     reset_mid = $test$plusargs("reset_mid");
     if (!$value$plusargs("inject=%d", inject_gap)) inject_gap = 0;
@@ -912,7 +933,7 @@ module bnl_decide_tb;
     cfg.cfg.drop_forget = 16'd6104;
     cfg.cfg.node_forget = 16'd3576;
     cfg.cfg.proxy_forget = 16'd3576;
-    cfg.cfg.scrub_enable = 1'b1;
+    cfg.cfg.scrub_enable = !$test$plusargs("no_scrub");
     time_bus.now = 64'h0000_0100_0000_0000;
     time_bus.ref_cycle = '0;
     time_bus.ref_time = '0;
@@ -940,6 +961,7 @@ module bnl_decide_tb;
       "late_copy": build_late_copy();
       "stray_copy": build_stray_copy();
       "both_out": build_both_out();
+      "interlock_window": build_interlock_window();
       default:
       build_lan_stream(frames, node_count, start_seq, skew, loss_a, loss_b, other_rate,
                        reject_rate);
