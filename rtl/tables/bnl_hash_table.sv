@@ -181,12 +181,26 @@ module bnl_hash_table
   end
 
   // S1: REGISTER THE RAM OUTPUT
+  // A write in the cycle after the read lands too late for the RAM output, so
+  // its line is taken in place of the read line. This is the write-back bypass
+  // (ForwardSlots in the package): an operation may issue one slot earlier
+  // than the write of an older operation on its set would otherwise allow.
   logic [TableBanks-1:0][SetLineW-1:0] line_q;
+  logic [TableBanks-1:0] forward;
+
+  always_comb begin
+    for (int b = 0; b < TableBanks; b++) begin
+      forward[b] = write_enable[b] && write_set == stage_op[0].sets[b];
+    end
+  end
 
   // An all-zero line is the code of empty ways.
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
-      for (int b = 0; b < TableBanks; b++) line_q[b] <= read_written[b] ? read_line[b] : '0;
+      for (int b = 0; b < TableBanks; b++) begin
+        if (forward[b]) line_q[b] <= write_line[b];
+        else line_q[b] <= read_written[b] ? read_line[b] : '0;
+      end
     end
   end
 

@@ -1,7 +1,8 @@
 // Binds the hashed-table checker for simulation.
 bind bnl_hash_table bnl_hash_table_checker #(
     .SetW      (SetW),
-    .WriteDelay(WriteDelay)
+    .WriteDelay(WriteDelay),
+    .LineW     (SetLineW)
 ) u_checker (
     .clk           (clk),
     .rst           (rst),
@@ -12,6 +13,10 @@ bind bnl_hash_table bnl_hash_table_checker #(
     .op_bank       (op_bank),
     .write_enable  (write_enable),
     .write_set     (write_set),
+    .write_line    (write_line),
+    .forward       (forward & {TableBanks{stage_valid[0]}}),
+    .line_valid    (stage_valid[1]),
+    .line          (line_q),
     .compare_valid (stage_valid[3]),
     .compare_lookup(stage_op[3].lookup),
     .match         (match_q)

@@ -3,20 +3,25 @@ module bnl_hash_table_checker
   import bnl_tables_pkg::*;
 #(
     parameter int SetW = 6,
-    parameter int WriteDelay = 9
+    parameter int WriteDelay = 9,
+    parameter int LineW = 1
 ) (
-    input logic                                             clk,
-    input logic                                             rst,
-    input logic                                             clear_start,
-    input logic                                             op_valid,
-    input logic                                             op_lookup,
-    input logic        [          TableBanks-1:0][SetW-1:0] op_sets,
-    input table_bank_t                                      op_bank,
-    input logic        [          TableBanks-1:0]           write_enable,
-    input logic        [                SetW-1:0]           write_set,
-    input logic                                             compare_valid,
-    input logic                                             compare_lookup,
-    input logic        [TableBanks*TableWays-1:0]           match
+    input logic                                              clk,
+    input logic                                              rst,
+    input logic                                              clear_start,
+    input logic                                              op_valid,
+    input logic                                              op_lookup,
+    input logic        [          TableBanks-1:0][ SetW-1:0] op_sets,
+    input table_bank_t                                       op_bank,
+    input logic        [          TableBanks-1:0]            write_enable,
+    input logic        [                SetW-1:0]            write_set,
+    input logic        [          TableBanks-1:0][LineW-1:0] write_line,
+    input logic        [          TableBanks-1:0]            forward,
+    input logic                                              line_valid,
+    input logic        [          TableBanks-1:0][LineW-1:0] line,
+    input logic                                              compare_valid,
+    input logic                                              compare_lookup,
+    input logic        [TableBanks*TableWays-1:0]            match
 );
 
   typedef struct packed {
@@ -45,11 +50,12 @@ module bnl_hash_table_checker
     end
   end
 
-  // A write lands WriteDelay cycles after its own read. Any younger read of the
-  // same bank and set has seen the old entry.
+  // A write lands WriteDelay cycles after its own read. A read in the cycle
+  // before the write takes the written line through the bypass. Any other
+  // younger read of the same bank and set has seen the old entry.
   always_comb begin
     passed_write = 1'b0;
-    for (int r = 0; r < WriteDelay - 1; r++) begin
+    for (int r = 2 * ForwardSlots - 1; r < WriteDelay - 1; r++) begin
       for (int b = 0; b < TableBanks; b++) begin
         if (write_enable[b] && reads[r].valid && reads[r].banks[b] && reads[r].sets[b] == write_set) begin
           passed_write = 1'b1;
@@ -61,6 +67,38 @@ module bnl_hash_table_checker
   a_interlock :
   assert property (@(posedge clk) disable iff (rst) !passed_write)
   else $error("a read passed an older write to the same bank and set");
+
+  // WRITE-BACK BYPASS
+  logic [TableBanks-1:0] read_before_write;
+  logic [TableBanks-1:0][LineW-1:0] last_write_line;
+  logic [TableBanks-1:0] line_differs;
+
+  always_ff @(posedge clk) last_write_line <= write_line;
+
+  always_comb begin
+    for (int b = 0; b < TableBanks; b++) line_differs[b] = line[b] != last_write_line[b];
+  end
+
+  always_comb begin
+    for (int b = 0; b < TableBanks; b++) begin
+      read_before_write[b] = write_enable[b] && reads[0].valid && reads[0].banks[b]
+          && reads[0].sets[b] == write_set;
+    end
+  end
+
+  a_forward_taken :
+  assert property (@(posedge clk) disable iff (rst) (read_before_write & ~forward) == '0)
+  else $error("a read in the cycle before a write to its set missed the bypass");
+
+  a_forward_line :
+  assert property (@(posedge clk) disable iff (rst) forward != '0 |=> line_valid
+      && (line_differs & $past(
+      forward
+  )) == '0)
+  else $error("the bypass did not take the written line");
+
+  c_forward :
+  cover property (@(posedge clk) disable iff (rst) read_before_write != '0);
 
   a_op_spacing :
   assert property (@(posedge clk) disable iff (rst) op_valid |=> !op_valid)

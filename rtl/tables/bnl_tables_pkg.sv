@@ -23,7 +23,7 @@ package bnl_tables_pkg;
   // Slots issue on even cycles, so every read offset is even and every write
   // offset odd.
   localparam int NodeRead = 0;
-  localparam int NodeWrite = 13;
+  localparam int NodeWrite = 11;
   localparam int LateRead = 10;  // drop and proxy tables
   localparam int DropWrite = 23;
   localparam int ProxyWrite = 19;
@@ -31,10 +31,13 @@ package bnl_tables_pkg;
   localparam int CommitStage = 21;
   localparam int PipeDepth = DropWrite + 1;
 
-  // Older slots that an issuing slot must clear, per table.
-  localparam int NodeWindow = (NodeWrite - NodeRead) / 2;
-  localparam int DropWindow = (DropWrite - LateRead) / 2;
-  localparam int ProxyWindow = (ProxyWrite - LateRead) / 2;
+  // Older slots that an issuing slot must clear, per table. The engine takes
+  // the line of a write in the cycle after a read in place of the RAM output,
+  // so the oldest slot whose write is still pending is passed on.
+  localparam int ForwardSlots = 1;
+  localparam int NodeWindow = (NodeWrite - NodeRead) / 2 - ForwardSlots;
+  localparam int DropWindow = (DropWrite - LateRead) / 2 - ForwardSlots;
+  localparam int ProxyWindow = (ProxyWrite - LateRead) / 2 - ForwardSlots;
 
   // TABLE SIZES
   localparam int NodeSets = NodeEntries / (TableBanks * TableWays);
