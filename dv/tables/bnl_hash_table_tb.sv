@@ -273,13 +273,16 @@ module bnl_hash_table_tb;
   pending_t results[$];
   int num_ops;
   int same_key_rate;
+  int bypassed;  // issued on a set whose older write went through the bypass
   int scrub_rate;
   int inject_rate;
   bit [KeyW-1:0] last_key;
 
-  function automatic bit conflicts(input pending_t p);
+  // An older write that lands in the cycle after the read goes through the
+  // engine's bypass, so only the slots before that one conflict.
+  function automatic bit conflicts(input pending_t p, input int window);
     foreach (in_flight[i]) begin
-      if (cycle - in_flight[i].issue_cycle <= WriteDelay) begin
+      if (cycle - in_flight[i].issue_cycle <= window) begin
         for (int b = 0; b < TableBanks; b++) begin
           bit mine;
           bit theirs;
@@ -317,9 +320,9 @@ module bnl_hash_table_tb;
         if (!p.lookup) begin
           for (int b = 0; b < TableBanks; b++) p.sets[b] = SetW'($urandom_range(0, Sets - 1));
         end
-        if (!conflicts(p)) begin
+        if (!conflicts(p, WriteDelay - 2 * ForwardSlots - 1)) begin
+          if (conflicts(p, WriteDelay - 1)) bypassed++;
           p.issue_cycle = cycle + 1;
-          predict(p);
           in_flight.push_back(p);
           results.push_back(p);
           last_key = p.key;
@@ -361,7 +364,10 @@ module bnl_hash_table_tb;
       bit any_double;
       wb_action_e action;
       int pick;
-      p   = results.pop_front();
+      // Predicted from the model with every older write-back applied, which
+      // is what the operation must see, whether it waited or was bypassed.
+      p = results.pop_front();
+      predict(p);
       b   = p.target_bank;
       set = p.sets[b];
       check(res_hit == p.hit, $sformatf("hit %0d, expected %0d", res_hit, p.hit));
@@ -471,7 +477,9 @@ module bnl_hash_table_tb;
   // MAIN
   initial begin
     int rounds;
+    int min_bypassed;
     errors = 0;
+    bypassed = 0;
     cycle = 0;
     expect_corrected = 0;
     expect_uncorrectable = 0;
@@ -529,8 +537,12 @@ module bnl_hash_table_tb;
           "uncorrectable %0d, expected %0d", seen_uncorrectable, expect_uncorrectable));
     check(results.size() == 0, "results left over");
     check(hits > 0, "no lookup ever hit");
-    $display("operations %0d hits %0d evictions %0d corrected %0d uncorrectable %0d", num_ops,
-             hits, evictions, seen_corrected, seen_uncorrectable);
+    if ($value$plusargs("min_bypassed=%d", min_bypassed)) begin
+      check(bypassed >= min_bypassed, $sformatf(
+            "%0d operations through the bypass, expected at least %0d", bypassed, min_bypassed));
+    end
+    $display("operations %0d hits %0d evictions %0d corrected %0d uncorrectable %0d bypassed %0d",
+             num_ops, hits, evictions, seen_corrected, seen_uncorrectable, bypassed);
     if (errors == 0) $display("BNL_TEST_PASS");
     else $fatal(1, "%0d checks failed", errors);
     $finish;

@@ -88,9 +88,11 @@ module bnl_hash_table_formal
     bank_at <= {bank_at[WriteDelay-2:0], op_bank};
   end
 
+  // The write of an operation issued WriteDelay - 1 cycles before goes
+  // through the engine's bypass, so that operation does not block.
   always_comb begin
     blocked = 1'b0;
-    for (int r = 0; r < WriteDelay; r++) begin
+    for (int r = 0; r < WriteDelay - 2 * ForwardSlots; r++) begin
       for (int b = 0; b < TableBanks; b++) begin
         if (issued_at[r] && (lookup_at[r] || bank_at[r] == TableBankW'(b))
             && (op_lookup || op_bank == table_bank_t'(b)) && sets_at[r][b] == op_sets[b]) begin
