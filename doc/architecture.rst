@@ -361,10 +361,24 @@ All three tables use one hashed-table engine. It has four banks, each
 hash of the key (a constant matrix table). A lookup reads the candidate set
 of every bank at once and compares 16 entries. The engine issues one
 operation every two cycles, reading on even cycles and writing back on odd
-ones. An operation never reads a bank and set that an older operation in
-flight will still write: it waits, at most the pipeline depth, until that
-write is done. Scrub and management operations enter in free slots. A
+ones. A write in the cycle after a read of the same bank and set is
+bypassed: the engine registers the written line in place of the RAM output,
+so the younger operation sees the entry inserted, removed, aged, repaired
+or injected exactly as the RAM will hold it. An operation never reads a bank
+and set that an older operation in flight will write later than that: it
+waits in the set interlock until the older write is the next one. The
+interlock window is therefore 4 slots on the node table (written 11 cycles
+after the read), 5 on the drop table (13 cycles) and 3 on the proxy table
+(9 cycles). Scrub and management operations enter in free slots. A
 corrected entry is written back, and an uncorrectable one is invalidated.
+
+The bypass covers one slot only. An operation that issues in the slot right
+after an older one on the same set would need the older write-back two
+cycles after its own result, but the node stage takes three cycles from the
+result to the new entry, and the drop-table write waits for admission. One
+record every two cycles from a single node would need the node entry to be
+passed from stage to stage of the node logic, and a drop-table decision
+that does not wait for the older copy's admission.
 
 .. list-table::
    :header-rows: 1
@@ -545,6 +559,28 @@ through one reader, which takes one every 16.0 core cycles. At line rate such
 a frame arrives every 38.6 core cycles. ``mac_tx_line_rate`` sends 400
 back-to-back 64-byte frames with a minimum gap of 12 bytes and an average of
 12.000, and mixed lengths with a minimum of 9 and an average of 11.997.
+
+The decision pipeline falls short of one record every two cycles when
+records meet on a table set. Measured in ``make test`` with records offered
+back to back:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Traffic
+     - Cycles per record
+   * - ``tables_decide_rate_many_nodes``
+     - 64 nodes, both LANs
+     - 2.81 (3.49 without the bypass)
+   * - ``tables_decide_rate_one_node``
+     - one node, both LANs, skew up to 40
+     - 10.1 (14.2 without the bypass)
+   * - ``tables_decide_interlock_window``
+     - one node, both copies of each frame in turn
+     - 11.0 (14.0 without the bypass)
+
+Three ports of minimum frames need one record every 12.9 cycles.
 
 Latency
 ~~~~~~~

@@ -82,11 +82,17 @@ Their tests are listed in ``dv/tables``, ``dv/bufmgr``, ``dv/mac`` and
      - Every single and double bit flip of the SECDED codec at several data
        widths.
    * - ``tables_engine_random``, ``tables_engine_full_sets``,
-       ``tables_engine_ecc``, ``tables_engine_same_key``
+       ``tables_engine_ecc``, ``tables_engine_same_key``,
+       ``tables_engine_same_set``
      - The hashed-table engine against a model of its four banks: random
        lookups, inserts and removals, full candidate sets with replacement of
        the oldest, injected single and double-bit errors with scrubbing, and
-       operations on one key in consecutive slots.
+       operations on one key in consecutive slots. Operations issue as soon
+       as the interlock with the write-back bypass allows, and each result is
+       predicted from the model with every older write-back applied. In
+       ``tables_engine_same_set`` every operation uses one key, with 10% of
+       the write-backs injecting a flip, and at least 1,000 operations must
+       take an older write through the bypass.
    * - ``tables_decide_random``, ``tables_decide_back_to_back``,
        ``tables_decide_congestion``, ``tables_decide_one_node``
      - The decision pipeline with all three tables against a behavioural
@@ -107,7 +113,7 @@ Their tests are listed in ``dv/tables``, ``dv/bufmgr``, ``dv/mac`` and
        and double-bit errors in the tables.
    * - ``tables_decide_rate_many_nodes``, ``tables_decide_rate_one_node``
      - The record rate with 64 nodes and with one node, which must reach at
-       least 25 and 7 records per 100 cycles.
+       least 35 and 9 records per 100 cycles.
    * - ``tables_decide_reset_lan``, ``tables_decide_reset_proxy``
      - A core reset in mid-traffic, with LAN records alone and with
        interlink and host records among them.
@@ -134,7 +140,8 @@ Their tests are listed in ``dv/tables``, ``dv/bufmgr``, ``dv/mac`` and
        off. Each record waits on the node entry that the record before it
        writes, and nothing else changes its inputs while that write leaves
        the interlock window. Every record must be taken within 20 cycles of
-       being offered, and the outcomes must match the model.
+       being offered, at least 9 records per 100 cycles, and the outcomes
+       must match the model.
    * - ``bufmgr_random``, ``bufmgr_backpressure``, ``bufmgr_dual_lan_release``
      - The buffer manager with models of its sources, the decision pipeline,
        the queues and the editor: random traffic with oversize frames,
@@ -495,8 +502,11 @@ The open issues of the regression are listed below.
   2,450,756 states (``make model``).
 - The bounded check of unique keys in the hashed table runs to depth 12. The
   shortest run that writes one key back twice needs 21 cycles, so the check
-  does not yet reach that case. Neither buffer-manager proof is unbounded:
-  ``abc pdr`` on the audit job did not decide within 45 minutes.
+  does not yet reach that case. It lets an operation issue in the slot that
+  the write-back bypass serves, but the write-back of such an operation comes
+  at step 18 or later, also beyond the check. Neither buffer-manager proof
+  is unbounded: ``abc pdr`` on the audit job did not decide within 45
+  minutes.
 - Coverage is not in CI. Building the top-level testbench with coverage takes
   about 35 minutes, which does not fit the CI budget. Interim figures from
   ``make coverage`` on trees a few hours older than this one were 95.3 % of
@@ -508,12 +518,17 @@ The open issues of the regression are listed below.
   line rate, so admission refuses frames in the lowest class and the test
   counts those refusals as losses. The stimulus must be brought under the
   interlink rate, or the test must expect the admission drops.
-- The decision pipeline takes a record every 3.3 cycles with 64 active nodes
-  and every 14 cycles from a single node (``tables_decide_rate_*``), against
-  the one every two cycles the architecture planned. The set interlock
-  compares all four banks and has no bypass. Both rates are above what three
+- The decision pipeline takes a record every 2.81 cycles with 64 active
+  nodes and every 10.1 cycles from a single node (``tables_decide_rate_*``),
+  against the one every two cycles the architecture planned. The write-back
+  bypass covers the last slot of each interlock window only, because the
+  node stage needs three cycles from its result to the new entry and the
+  drop-table write waits for admission. Both rates are above what three
   ports of minimum frames need (one every 12.9 cycles), but the margin the
   plan kept for the host port and for management operations is smaller.
+- The decision pipeline model (``model/decision_pipe.m``) still has the node
+  write 13 cycles after the read and no bypass, so it no longer describes
+  the RTL and has not been run on it.
 - No top-level test has both LANs out of window while a resynchronization run
   is open. The per-LAN run rule is checked in the design only by the decision
   testbench (``tables_decide_both_out``, ``tables_decide_stray_copy``).
