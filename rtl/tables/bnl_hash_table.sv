@@ -383,15 +383,16 @@ module bnl_hash_table
     end
   end
 
+  // Only the target bank's ways go on, since only they are written back.
   logic target_hit_q;
   table_bank_t target_bank_q;
   table_way_t target_way_q;
   logic [TableBanks-1:0] error_banks_q;
-  logic [NumEntries-1:0] live_s6;
-  logic [NumEntries-1:0] expired_s6;
-  way_t [NumEntries-1:0] way_s6;
-  logic [NumEntries-1:0] single_s6;
-  logic [NumEntries-1:0] double_s6;
+  logic [TableWays-1:0] live_s6;
+  logic [TableWays-1:0] expired_s6;
+  way_t [TableWays-1:0] way_s6;
+  logic [TableWays-1:0] single_s6;
+  logic [TableWays-1:0] double_s6;
 
   always_ff @(posedge clk) begin
     if (stage_valid[4]) begin
@@ -401,30 +402,26 @@ module bnl_hash_table
       for (int b = 0; b < TableBanks; b++) begin
         error_banks_q[b] <= |(single_s5[b*TableWays+:TableWays] | double_s5[b*TableWays+:TableWays]);
       end
-      live_s6    <= live_q;
-      expired_s6 <= expired_q;
-      way_s6     <= way_s5;
-      single_s6  <= single_s5;
-      double_s6  <= double_s5;
+      live_s6    <= live_q[target_bank*TableWays+:TableWays];
+      expired_s6 <= expired_q[target_bank*TableWays+:TableWays];
+      way_s6     <= way_s5[target_bank*TableWays+:TableWays];
+      single_s6  <= single_s5[target_bank*TableWays+:TableWays];
+      double_s6  <= double_s5[target_bank*TableWays+:TableWays];
     end
   end
 
-  // S6: SELECT THE TARGET BANK
+  // S6: CONTEXT OF THE TARGET BANK
   context_t result_context;
   logic [TableBanks-1:0] other_errors;
 
   always_comb begin
-    int base;
-    base = target_bank_q * TableWays;
     result_context.set = stage_op[5].sets[target_bank_q];
     result_context.bank = target_bank_q;
     result_context.way = target_way_q;
-    for (int w = 0; w < TableWays; w++) begin
-      result_context.ways[w] = way_s6[base+w];
-      result_context.single_error[w] = single_s6[base+w];
-      result_context.double_error[w] = double_s6[base+w];
-      result_context.expired[w] = expired_s6[base+w];
-    end
+    result_context.ways = way_s6;
+    result_context.single_error = single_s6;
+    result_context.double_error = double_s6;
+    result_context.expired = expired_s6;
     other_errors = error_banks_q;
     other_errors[target_bank_q] = 1'b0;
   end
@@ -433,11 +430,8 @@ module bnl_hash_table
   logic res_live_next;
   way_t target_entry;
 
-  logic [TableBankW+TableWayW-1:0] target_index;
-
-  assign target_index  = {target_bank_q, target_way_q};
-  assign target_entry  = way_s6[target_index];
-  assign res_live_next = live_s6[target_index];
+  assign target_entry  = way_s6[target_way_q];
+  assign res_live_next = live_s6[target_way_q];
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -457,8 +451,8 @@ module bnl_hash_table
       res_way         <= target_way_q;
       res_set         <= stage_op[5].sets[target_bank_q];
       res_live        <= res_live_next;
-      res_entry_valid <= target_entry.valid && !double_s6[target_index];
-      res_error       <= double_s6[target_index];
+      res_entry_valid <= target_entry.valid && !double_s6[target_way_q];
+      res_error       <= double_s6[target_way_q];
       res_key         <= target_entry.key;
       res_data        <= target_entry.data;
       res_stamp       <= target_entry.stamp;
