@@ -223,3 +223,21 @@ their results are those of the regression, not of this table. A part marked
      - ``tables_decide_interlock_window`` and ``make elab``. The test also
        passes without the fix, because the team simulator wakes the
        assignment when the window changes.
+   * - DR-30
+     - The hashed-table engine carries all 16 decoded ways, with their error
+       and liveness flags, through every stage up to the result, although
+       after the target choice only the target bank's four ways are read
+       (for the result and the write-back). On the place-and-route build
+       this costs about 4,600 registers over the three tables.
+     - low
+     - The target bank's ways and flags are selected as the target is
+       registered, and the last stage holds four ways instead of 16. The
+       keys of all 16 ways stay in the two stages between the compare and
+       the target choice, because the write-back rewrites the whole line of
+       the target bank and the bank is known only at the target choice.
+       ``make synth-pnr`` gave 128,993 registers (481,247 cells, 12 ps to
+       spare) before and 124,419 registers (473,051 cells, 8 ps to spare)
+       after.
+     - The engine and decision tests and the bounded check, unchanged
+       (``tables_engine_*``, ``tables_decide_*``, ``bnl_hash_table.sby``
+       task ``bmc``)
