@@ -182,9 +182,9 @@ module bnl_hash_table
 
   // S1: REGISTER THE RAM OUTPUT
   // A write in the cycle after the read lands too late for the RAM output, so
-  // its line is taken in place of the read line. This is the write-back bypass
-  // (ForwardSlots in the package): an operation may issue one slot earlier
-  // than the write of an older operation on its set would otherwise allow.
+  // its line is taken in place of the read line. This and the late bypass at
+  // the compare let an operation issue two slots earlier than the write of an
+  // older operation on its set would otherwise allow (ForwardSlots).
   logic [TableBanks-1:0][SetLineW-1:0] line_q;
   logic [TableBanks-1:0] forward;
 
@@ -240,6 +240,52 @@ module bnl_hash_table
     end
   end
 
+  // S3: LATE BYPASS
+  // A write in the compare cycle of a younger read of its bank and set is
+  // decoded here and replaces that bank's decoded ways, so the operation two
+  // slots behind the last bypassed one may issue too. Every bank is written
+  // with the same line.
+  way_t [ TableWays-1:0] late_ways;
+  logic [ TableWays-1:0] late_single;
+  logic [ TableWays-1:0] late_double;
+  logic [TableBanks-1:0] late_forward;
+
+  for (genvar w = 0; w < TableWays; w++) begin : g_late_decode
+    bnl_secded_dec #(
+        .DataW(WayW)
+    ) u_dec (
+        .code        (write_line[0][w*CodeW+:CodeW]),
+        .data        (late_ways[w]),
+        .single_error(late_single[w]),
+        .double_error(late_double[w])
+    );
+  end
+
+  always_comb begin
+    for (int b = 0; b < TableBanks; b++) begin
+      late_forward[b] = write_enable[b] && write_set == stage_op[2].sets[b]
+          && (stage_op[2].lookup || stage_op[2].bank == table_bank_t'(b));
+    end
+  end
+
+  way_t [NumEntries-1:0] compare_ways;
+  logic [NumEntries-1:0] compare_single;
+  logic [NumEntries-1:0] compare_double;
+
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      if (late_forward[e/TableWays]) begin
+        compare_ways[e]   = late_ways[e%TableWays];
+        compare_single[e] = late_single[e%TableWays];
+        compare_double[e] = late_double[e%TableWays];
+      end else begin
+        compare_ways[e]   = way_q[e];
+        compare_single[e] = single_q[e];
+        compare_double[e] = double_q[e];
+      end
+    end
+  end
+
   // S3: KEY COMPARE AND AGE
   logic [NumEntries-1:0] usable_q;
   logic [NumEntries-1:0] match_q;
@@ -251,13 +297,14 @@ module bnl_hash_table
   always_ff @(posedge clk) begin
     if (stage_valid[2]) begin
       for (int e = 0; e < NumEntries; e++) begin
-        usable_q[e] <= way_q[e].valid && !double_q[e];
-        match_q[e]  <= way_q[e].valid && !double_q[e] && way_q[e].key == stage_op[2].key;
-        age_q[e]    <= now - way_q[e].stamp;
+        usable_q[e] <= compare_ways[e].valid && !compare_double[e];
+        match_q[e] <= compare_ways[e].valid && !compare_double[e]
+            && compare_ways[e].key == stage_op[2].key;
+        age_q[e] <= now - compare_ways[e].stamp;
       end
-      way_s4    <= way_q;
-      single_s4 <= single_q;
-      double_s4 <= double_q;
+      way_s4    <= compare_ways;
+      single_s4 <= compare_single;
+      double_s4 <= compare_double;
     end
   end
 

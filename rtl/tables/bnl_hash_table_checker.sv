@@ -4,7 +4,8 @@ module bnl_hash_table_checker
 #(
     parameter int SetW = 6,
     parameter int WriteDelay = 9,
-    parameter int LineW = 1
+    parameter int LineW = 1,
+    parameter int WayW = 1
 ) (
     input logic                                              clk,
     input logic                                              rst,
@@ -19,6 +20,11 @@ module bnl_hash_table_checker
     input logic        [          TableBanks-1:0]            forward,
     input logic                                              line_valid,
     input logic        [          TableBanks-1:0][LineW-1:0] line,
+    input logic        [          TableBanks-1:0]            late_forward,
+    input logic                                              late_valid,
+    input logic        [TableBanks*TableWays-1:0][ WayW-1:0] late_ways,
+    input logic        [TableBanks*TableWays-1:0]            late_single,
+    input logic        [TableBanks*TableWays-1:0]            late_double,
     input logic                                              compare_valid,
     input logic                                              compare_lookup,
     input logic        [TableBanks*TableWays-1:0]            match
@@ -99,6 +105,70 @@ module bnl_hash_table_checker
 
   c_forward :
   cover property (@(posedge clk) disable iff (rst) read_before_write != '0);
+
+  // The late bypass serves a read three cycles before the write, and the
+  // compare stage must see the ways decoded from the written line.
+  localparam int CodeW = LineW / TableWays;
+
+  logic [TableBanks-1:0] read_late_before_write;
+  logic [TableWays-1:0][WayW-1:0] written_ways;
+  logic [TableWays-1:0] written_single;
+  logic [TableWays-1:0] written_double;
+  logic [TableWays-1:0][WayW-1:0] last_written_ways;
+  logic [TableWays-1:0] last_written_single;
+  logic [TableWays-1:0] last_written_double;
+  logic [TableBanks-1:0] late_differs;
+
+  always_comb begin
+    for (int b = 0; b < TableBanks; b++) begin
+      read_late_before_write[b] = write_enable[b] && reads[2].valid && reads[2].banks[b]
+          && reads[2].sets[b] == write_set;
+    end
+  end
+
+  for (genvar w = 0; w < TableWays; w++) begin : g_written
+    bnl_secded_dec #(
+        .DataW(WayW)
+    ) u_dec (
+        .code        (write_line[0][w*CodeW+:CodeW]),
+        .data        (written_ways[w]),
+        .single_error(written_single[w]),
+        .double_error(written_double[w])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    last_written_ways   <= written_ways;
+    last_written_single <= written_single;
+    last_written_double <= written_double;
+  end
+
+  always_comb begin
+    for (int b = 0; b < TableBanks; b++) begin
+      late_differs[b] = 1'b0;
+      for (int w = 0; w < TableWays; w++) begin
+        if (late_ways[b*TableWays+w] != last_written_ways[w]
+            || late_single[b*TableWays+w] != last_written_single[w]
+            || late_double[b*TableWays+w] != last_written_double[w]) begin
+          late_differs[b] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_late_taken :
+  assert property (@(posedge clk) disable iff (rst) (read_late_before_write & ~late_forward) == '0)
+  else $error("a read three cycles before a write to its set missed the late bypass");
+
+  a_late_ways :
+  assert property (@(posedge clk) disable iff (rst) late_forward != '0 |=> late_valid
+      && (late_differs & $past(
+      late_forward
+  )) == '0)
+  else $error("the late bypass did not take the written ways");
+
+  c_late_forward :
+  cover property (@(posedge clk) disable iff (rst) read_late_before_write != '0);
 
   a_op_spacing :
   assert property (@(posedge clk) disable iff (rst) op_valid |=> !op_valid)

@@ -32,9 +32,9 @@ package bnl_tables_pkg;
   localparam int PipeDepth = DropWrite + 1;
 
   // Older slots that an issuing slot must clear, per table. The engine takes
-  // the line of a write in the cycle after a read in place of the RAM output,
-  // so the oldest slot whose write is still pending is passed on.
-  localparam int ForwardSlots = 1;
+  // the line of a write one or three cycles after a read in place of what it
+  // read, so the two oldest slots whose writes are still pending are passed on.
+  localparam int ForwardSlots = 2;
   localparam int NodeWindow = (NodeWrite - NodeRead) / 2 - ForwardSlots;
   localparam int DropWindow = (DropWrite - LateRead) / 2 - ForwardSlots;
   localparam int ProxyWindow = (ProxyWrite - LateRead) / 2 - ForwardSlots;
