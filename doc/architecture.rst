@@ -361,18 +361,21 @@ All three tables use one hashed-table engine. It has four banks, each
 hash of the key (a constant matrix table). A lookup reads the candidate set
 of every bank at once and compares 16 entries. The engine issues one
 operation every two cycles, reading on even cycles and writing back on odd
-ones. A write in the cycle after a read of the same bank and set is
-bypassed: the engine registers the written line in place of the RAM output,
-so the younger operation sees the entry inserted, removed, aged, repaired
-or injected exactly as the RAM will hold it. An operation never reads a bank
+ones. Writes that land one or three cycles after a younger read of the
+same bank and set are bypassed. For a write in the next cycle the engine
+registers the written line in place of the RAM output. For a write in the
+cycle of the key compare it decodes the written line once more and
+compares against those ways in place of the ones it read. Either way the
+younger operation sees the entry inserted, removed, aged, repaired or
+injected exactly as the RAM will hold it. An operation never reads a bank
 and set that an older operation in flight will write later than that: it
-waits in the set interlock until the older write is the next one. The
-interlock window is therefore 4 slots on the node table (written 11 cycles
-after the read), 5 on the drop table (13 cycles) and 3 on the proxy table
-(9 cycles). Scrub and management operations enter in free slots. A
+waits in the set interlock until the older write is one of the two it can
+bypass. The interlock window is therefore 3 slots on the node table
+(written 11 cycles after the read), 4 on the drop table (13 cycles) and 2 on
+the proxy table (9 cycles). Scrub and management operations enter in free slots. A
 corrected entry is written back, and an uncorrectable one is invalidated.
 
-The bypass covers one slot only. An operation that issues in the slot right
+The bypass covers two slots only. An operation that issues in the slot right
 after an older one on the same set would need the older write-back two
 cycles after its own result, but the node stage takes three cycles from the
 result to the new entry, and the drop-table write waits for admission. One
@@ -572,13 +575,13 @@ back to back:
      - Cycles per record
    * - ``tables_decide_rate_many_nodes``
      - 64 nodes, both LANs
-     - 2.81 (3.49 without the bypass)
+     - 2.52 (3.49 without the bypass)
    * - ``tables_decide_rate_one_node``
      - one node, both LANs, skew up to 40
-     - 10.1 (14.2 without the bypass)
+     - 8.08 (14.2 without the bypass)
    * - ``tables_decide_interlock_window``
      - one node, both copies of each frame in turn
-     - 11.0 (14.0 without the bypass)
+     - 8.99 (14.0 without the bypass)
 
 Three ports of minimum frames need one record every 12.9 cycles.
 

@@ -113,7 +113,7 @@ Their tests are listed in ``dv/tables``, ``dv/bufmgr``, ``dv/mac`` and
        and double-bit errors in the tables.
    * - ``tables_decide_rate_many_nodes``, ``tables_decide_rate_one_node``
      - The record rate with 64 nodes and with one node, which must reach at
-       least 35 and 9 records per 100 cycles.
+       least 39 and 12 records per 100 cycles.
    * - ``tables_decide_reset_lan``, ``tables_decide_reset_proxy``
      - A core reset in mid-traffic, with LAN records alone and with
        interlink and host records among them.
@@ -140,7 +140,7 @@ Their tests are listed in ``dv/tables``, ``dv/bufmgr``, ``dv/mac`` and
        off. Each record waits on the node entry that the record before it
        writes, and nothing else changes its inputs while that write leaves
        the interlock window. Every record must be taken within 20 cycles of
-       being offered, at least 9 records per 100 cycles, and the outcomes
+       being offered, at least 11 records per 100 cycles, and the outcomes
        must match the model.
    * - ``bufmgr_random``, ``bufmgr_backpressure``, ``bufmgr_dual_lan_release``
      - The buffer manager with models of its sources, the decision pipeline,
@@ -502,9 +502,9 @@ The open issues of the regression are listed below.
   2,450,756 states (``make model``).
 - The bounded check of unique keys in the hashed table runs to depth 12. The
   shortest run that writes one key back twice needs 21 cycles, so the check
-  does not yet reach that case. It lets an operation issue in the slot that
+  does not yet reach that case. It lets operations issue in the slots that
   the write-back bypass serves, but the write-back of such an operation comes
-  at step 18 or later, also beyond the check. Neither buffer-manager proof
+  at step 16 or later, also beyond the check. Neither buffer-manager proof
   is unbounded: ``abc pdr`` on the audit job did not decide within 45
   minutes.
 - Coverage is not in CI. Building the top-level testbench with coverage takes
@@ -518,10 +518,10 @@ The open issues of the regression are listed below.
   line rate, so admission refuses frames in the lowest class and the test
   counts those refusals as losses. The stimulus must be brought under the
   interlink rate, or the test must expect the admission drops.
-- The decision pipeline takes a record every 2.81 cycles with 64 active
-  nodes and every 10.1 cycles from a single node (``tables_decide_rate_*``),
+- The decision pipeline takes a record every 2.52 cycles with 64 active
+  nodes and every 8.08 cycles from a single node (``tables_decide_rate_*``),
   against the one every two cycles the architecture planned. The write-back
-  bypass covers the last slot of each interlock window only, because the
+  bypass covers the last two slots of each interlock window only, because the
   node stage needs three cycles from its result to the new entry and the
   drop-table write waits for admission. Both rates are above what three
   ports of minimum frames need (one every 12.9 cycles), but the margin the
