@@ -401,13 +401,13 @@ commit ed222e5. They shift a little as the RTL changes.
      - The dissector checked 486 frames, 36 of them supervision frames, with
        no error and no LAN frame left undecoded.
    * - ``top_worst_rate``
-     - 68,731 records in 579,688 core cycles, 11.86 per 100 cycles, of which
+     - 68,733 records in 579,688 core cycles, 11.86 per 100 cycles, of which
        5.18 are the DAN's and 4.09 the host's. The two LANs' copies ended in
        the same core cycle at times. No ingress overflow, no DAN frame lost
-       or duplicated, and all 48,947 frames missing on the LANs refused by
+       or duplicated, and all 48,952 frames missing on the LANs refused by
        admission.
    * - ``top_worst_rate_shared``
-     - 11.85 records per 100 core cycles, one proxy entry taking 38,713
+     - 11.86 records per 100 core cycles, one proxy entry taking 38,728
        interlink and host records (one per 15 cycles), with the same
        outcome.
    * - ``top_lan_b_fail_live``
@@ -576,7 +576,10 @@ The open issues of the regression are listed below.
   ports of minimum frames need (one every 12.9 cycles), but the margin the
   plan kept for the host port and for management operations is smaller. At
   the top level, ``top_worst_rate`` and ``top_worst_rate_shared`` offer the
-  worst same-set load with the host and table reads added, and pass.
+  worst same-set load with the host and table reads added. Both pass with
+  the bypass, at 11.86 records per 100 core cycles (5.18 from the one
+  node) and no ingress overflow, so the arrivals, not the pipeline, set
+  that rate.
 - The decision pipeline model (``model/decision_pipe.m``) still has the node
   write 13 cycles after the read and no bypass, so it no longer describes
   the RTL and has not been run on it.
