@@ -553,7 +553,7 @@ The open issues of the regression are listed below.
   reports it as a time-out. The model still has to be cut down further. Its
   two variants with the plan's rules give their counterexamples within
   seconds, and the decision pipeline model finishes with no error in
-  2,450,756 states (``make model``).
+  564,015 states (``make model``).
 - The bounded check of unique keys in the hashed table runs to depth 12. The
   shortest run that writes one key back twice needs 21 cycles, so the check
   does not yet reach that case. It lets operations issue in the slots that
@@ -580,9 +580,6 @@ The open issues of the regression are listed below.
   the bypass, at 11.86 records per 100 core cycles (5.18 from the one
   node) and no ingress overflow, so the arrivals, not the pipeline, set
   that rate.
-- The decision pipeline model (``model/decision_pipe.m``) still has the node
-  write 13 cycles after the read and no bypass, so it no longer describes
-  the RTL and has not been run on it.
 - No top-level test has both LANs out of window while a resynchronization run
   is open. The per-LAN run rule is checked in the design only by the decision
   testbench (``tables_decide_both_out``, ``tables_decide_stray_copy``).

@@ -1,11 +1,14 @@
 -- Decision pipeline cycle by cycle, with its node and drop tables.
 --
 -- Left out: the proxy table (its stage offsets match the node table's
--- interlock window and it never meets a LAN record), the commit credit, and
--- aging. The selection that the engine does six cycles after a read is done
--- here at the read, on a snapshot kept in the token, so a write-back that an
--- interlock fault lets through loses an update and is caught. Every node
--- write increments a per-key update count that a ghost copy checks.
+-- interlock window and it never meets a LAN record), drop-table scrubs (a
+-- scrub writes nothing here and only takes a slot, as node scrubs do), the
+-- commit credit, and aging. The engine bypasses writes that land up to three cycles after a
+-- read, so the selection that it does six cycles after the read is done here
+-- three cycles after the read, on a snapshot kept in the token, after the
+-- writes of that cycle. A write-back that an interlock fault lets through then
+-- loses an update and is caught. Every node write increments a per-key update
+-- count that a ghost copy checks.
 
 const
   NumMacs: 2;             -- node keys, both hash to set 0 of every bank
@@ -14,9 +17,12 @@ const
   NumWays: 2;             -- drop-table ways, node ways are one
   Depth: 24;              -- token stages, issue at stage 0
   NodeRead: 0;
-  NodeWrite: 13;
+  NodeWrite: 11;
   DropRead: 10;
   DropWrite: 23;
+  BypassCycles: 3;        -- latest write after a read that the read still sees
+  NodeView: NodeRead + BypassCycles;
+  DropView: DropRead + BypassCycles;
   AdmitReq: 18;
   AdmitResp: 20;
   CommitStage: 21;
@@ -33,7 +39,7 @@ type
   stage_t: 0..Depth-1;
   order_t: 0..OrderCount-1;
   count_t: 0..CountMax;
-  kind_t: enum { FRAME, SCRUB_NODE, SCRUB_DROP };
+  kind_t: enum { FRAME, SCRUB_NODE };
 
   node_entry_t: record
     valid: boolean;
@@ -87,7 +93,7 @@ end;
 
 function uses_drop(t: token_t): boolean;
 begin
-  return t.valid & (t.kind = FRAME | t.kind = SCRUB_DROP);
+  return t.valid & t.kind = FRAME;
 end;
 
 -- Every key of this model hashes to set 0 of every bank, so any two tokens
@@ -95,25 +101,26 @@ end;
 function interlock_clear(t: token_t): boolean;
 begin
   for s: stage_t do
-    if uses_node(t) & uses_node(pipe[s]) & s + NodeRead <= NodeWrite then
+    if uses_node(t) & uses_node(pipe[s]) & s + NodeView < NodeWrite then
       return false;
     endif;
-    if uses_drop(t) & uses_drop(pipe[s]) & s + DropRead <= DropWrite then
+    if uses_drop(t) & uses_drop(pipe[s]) & s + DropView < DropWrite then
       return false;
     endif;
   endfor;
   return true;
 end;
 
--- A read at stage r must see no older token between r and its write.
+-- The view of a read at stage r, taken after the writes of its cycle, must
+-- see no older token between r and its write.
 procedure check_read(r: stage_t; node_table: boolean);
 begin
   for s: stage_t do
     if s > r then
       if node_table then
-        assert !uses_node(pipe[s]) | s > NodeWrite "node read passes an older write";
+        assert !uses_node(pipe[s]) | s >= NodeWrite "node read passes an older write";
       else
-        assert !uses_drop(pipe[s]) | s > DropWrite "drop read passes an older write";
+        assert !uses_drop(pipe[s]) | s >= DropWrite "drop read passes an older write";
       endif;
     endif;
   endfor;
@@ -123,7 +130,7 @@ end;
 procedure node_read(var t: token_t);
 var found: boolean;
 begin
-  check_read(NodeRead, true);
+  check_read(NodeView, true);
   if t.kind = FRAME then
     found := false;
     for b: bank_t do
@@ -161,7 +168,7 @@ procedure drop_read(var t: token_t);
 var free_count: array [bank_t] of 0..NumWays;
     best: bank_t;
 begin
-  check_read(DropRead, false);
+  check_read(DropView, false);
   if t.kind = FRAME then
     t.drop_hit := false;
     for b: bank_t do
@@ -256,8 +263,11 @@ begin
       if Depth - 1 - i = AdmitResp & pipe[Depth - 1 - i].kind = FRAME then
         pipe[Depth - 1 - i].accept := accept;
       endif;
-      if Depth - 1 - i = DropRead & uses_drop(pipe[Depth - 1 - i]) then
+      if Depth - 1 - i = DropView & uses_drop(pipe[Depth - 1 - i]) then
         drop_read(pipe[Depth - 1 - i]);
+      endif;
+      if Depth - 1 - i = NodeView & uses_node(pipe[Depth - 1 - i]) then
+        node_read(pipe[Depth - 1 - i]);
       endif;
     endif;
   endfor;
@@ -276,9 +286,6 @@ begin
       pipe[0] := waiting;
       waiting.valid := false;
       wait_cycles := 0;
-      if uses_node(pipe[0]) then
-        node_read(pipe[0]);
-      endif;
     endif;
   endif;
   if waiting.valid then
