@@ -590,8 +590,9 @@ The open issues of the regression are listed below.
   the box builds, because the admission request cannot tell them apart.
 - The release flow has not been run: place and route, the routed equivalence
   proofs, gate-level simulation of the netlist and timing at the slow and fast
-  corners. The full-size build has not been synthesized (``make synth``).
-  ``make synth-pnr`` meets 1,739 ps on the place-and-route build by the
-  synthesis tool's estimate of the layout, with 2 ps to spare, in 485,217
-  cells, which is above the 40,000 cells at which the flow must go unit by
-  unit.
+  corners. ``make synth-pnr`` meets 1,739 ps on the place-and-route build by
+  the synthesis tool's estimate of the layout, with 13 ps to spare, in
+  483,018 cells, which is above the 40,000 cells at which the flow must go
+  unit by unit. ``make synth`` meets it on the full-size build with 1 ps to
+  spare, in 471,113 cells, so the margin there is nearly gone. Both are
+  estimates before placement, not timing sign-off.
