@@ -208,9 +208,9 @@ module bnl_hash_table
   way_t [NumEntries-1:0] decoded;
   logic [NumEntries-1:0] decoded_single;
   logic [NumEntries-1:0] decoded_double;
-  way_t [NumEntries-1:0] way_q;
-  logic [NumEntries-1:0] single_q;
-  logic [NumEntries-1:0] double_q;
+  way_t [NumEntries-1:0] read_way_q;
+  logic [NumEntries-1:0] read_single_q;
+  logic [NumEntries-1:0] read_double_q;
 
   for (genvar e = 0; e < NumEntries; e++) begin : g_decode
     bnl_secded_dec #(
@@ -234,9 +234,9 @@ module bnl_hash_table
 
   always_ff @(posedge clk) begin
     if (stage_valid[1]) begin
-      way_q    <= decoded;
-      single_q <= decoded_single & read_mask;
-      double_q <= decoded_double & read_mask;
+      read_way_q    <= decoded;
+      read_single_q <= decoded_single & read_mask;
+      read_double_q <= decoded_double & read_mask;
     end
   end
 
@@ -268,20 +268,22 @@ module bnl_hash_table
     end
   end
 
-  way_t [NumEntries-1:0] compare_ways;
-  logic [NumEntries-1:0] compare_single;
-  logic [NumEntries-1:0] compare_double;
+  // The compare stage's view of every way: the registered decode, or the
+  // late bypass.
+  way_t [NumEntries-1:0] way_q;
+  logic [NumEntries-1:0] single_q;
+  logic [NumEntries-1:0] double_q;
 
   always_comb begin
     for (int e = 0; e < NumEntries; e++) begin
       if (late_forward[e/TableWays]) begin
-        compare_ways[e]   = late_ways[e%TableWays];
-        compare_single[e] = late_single[e%TableWays];
-        compare_double[e] = late_double[e%TableWays];
+        way_q[e]    = late_ways[e%TableWays];
+        single_q[e] = late_single[e%TableWays];
+        double_q[e] = late_double[e%TableWays];
       end else begin
-        compare_ways[e]   = way_q[e];
-        compare_single[e] = single_q[e];
-        compare_double[e] = double_q[e];
+        way_q[e]    = read_way_q[e];
+        single_q[e] = read_single_q[e];
+        double_q[e] = read_double_q[e];
       end
     end
   end
@@ -297,14 +299,13 @@ module bnl_hash_table
   always_ff @(posedge clk) begin
     if (stage_valid[2]) begin
       for (int e = 0; e < NumEntries; e++) begin
-        usable_q[e] <= compare_ways[e].valid && !compare_double[e];
-        match_q[e] <= compare_ways[e].valid && !compare_double[e]
-            && compare_ways[e].key == stage_op[2].key;
-        age_q[e] <= now - compare_ways[e].stamp;
+        usable_q[e] <= way_q[e].valid && !double_q[e];
+        match_q[e]  <= way_q[e].valid && !double_q[e] && way_q[e].key == stage_op[2].key;
+        age_q[e]    <= now - way_q[e].stamp;
       end
-      way_s4    <= compare_ways;
-      single_s4 <= compare_single;
-      double_s4 <= compare_double;
+      way_s4    <= way_q;
+      single_s4 <= single_q;
+      double_s4 <= double_q;
     end
   end
 
