@@ -580,6 +580,9 @@ The open issues of the regression are listed below.
   the bypass, at 11.86 records per 100 core cycles (5.18 from the one
   node) and no ingress overflow, so the arrivals, not the pipeline, set
   that rate.
+- The write-back bypass of the hashed-table engine changes the decision
+  pipeline's architecture and has not yet been through a design review by
+  reviewers outside the change.
 - No top-level test has both LANs out of window while a resynchronization run
   is open. The per-LAN run rule is checked in the design only by the decision
   testbench (``tables_decide_both_out``, ``tables_decide_stray_copy``).
