@@ -254,6 +254,20 @@ tests were written from the interface note.
        discards, and the skew test stops LAN A before LAN B sends.
      - ``top_min_*`` and ``top_max_*`` (``dv/top_min``, ``dv/top_max``),
        among them ``top_min_skew_evict`` and ``top_min_oversubscribed``
+   * - DR-20
+     - A record waits in the set interlock on an older write to its node
+       set, and its own inputs stay unchanged while that write leaves the
+       recent window. The conflict function read the window as a module
+       variable from a continuous assignment, so the netlist releases the
+       record at once, while a simulator that wakes the assignment only on
+       its arguments can hold it, or release it on a stale window.
+     - high
+     - The window is an argument of the conflict function. ``make elab``
+       fails on this warning and on every other one after which simulation
+       and the netlist can differ (``tools/README.rst``).
+     - ``tables_decide_interlock_window`` and ``make elab``. The test also
+       passes without the fix, because the team simulator wakes the
+       assignment when the window changes.
    * - DR-21
      - One node's records pass the decision pipeline only once per 14
        cycles, because a record waits for the write-back of an older one on
@@ -302,3 +316,21 @@ tests were written from the interface note.
        the number of losses, as the specification does, and still counts
        every extra delivery against them. It stays in the long list.
      - ``top_seq_wrap_twice`` (``make test-long``), ``top_seq_wrap``
+   * - DR-30
+     - The hashed-table engine carries all 16 decoded ways, with their error
+       and liveness flags, through every stage up to the result, although
+       after the target choice only the target bank's four ways are read
+       (for the result and the write-back). On the place-and-route build
+       this costs about 4,600 registers over the three tables.
+     - low
+     - The target bank's ways and flags are selected as the target is
+       registered, and the last stage holds four ways instead of 16. The
+       keys of all 16 ways stay in the two stages between the compare and
+       the target choice, because the write-back rewrites the whole line of
+       the target bank and the bank is known only at the target choice.
+       ``make synth-pnr`` gave 128,993 registers (481,247 cells, 12 ps to
+       spare) before and 124,419 registers (473,051 cells, 8 ps to spare)
+       after.
+     - The engine and decision tests and the bounded check, unchanged
+       (``tables_engine_*``, ``tables_decide_*``, ``bnl_hash_table.sby``
+       task ``bmc``)

@@ -87,11 +87,17 @@ Their tests are listed in ``dv/tables``, ``dv/bufmgr``, ``dv/mac`` and
      - Every single and double bit flip of the SECDED codec at several data
        widths.
    * - ``tables_engine_random``, ``tables_engine_full_sets``,
-       ``tables_engine_ecc``, ``tables_engine_same_key``
+       ``tables_engine_ecc``, ``tables_engine_same_key``,
+       ``tables_engine_same_set``
      - The hashed-table engine against a model of its four banks: random
        lookups, inserts and removals, full candidate sets with replacement of
        the oldest, injected single and double-bit errors with scrubbing, and
-       operations on one key in consecutive slots.
+       operations on one key in consecutive slots. Operations issue as soon
+       as the interlock with the write-back bypass allows, and each result is
+       predicted from the model with every older write-back applied. In
+       ``tables_engine_same_set`` every operation uses one key, with 10% of
+       the write-backs injecting a flip, and at least 1,000 operations must
+       take an older write through the bypass.
    * - ``tables_decide_random``, ``tables_decide_back_to_back``,
        ``tables_decide_congestion``, ``tables_decide_one_node``
      - The decision pipeline with all three tables against a behavioural
@@ -112,7 +118,7 @@ Their tests are listed in ``dv/tables``, ``dv/bufmgr``, ``dv/mac`` and
        and double-bit errors in the tables.
    * - ``tables_decide_rate_many_nodes``, ``tables_decide_rate_one_node``
      - The record rate with 64 nodes and with one node, which must reach at
-       least 25 and 7 records per 100 cycles.
+       least 39 and 12 records per 100 cycles.
    * - ``tables_decide_reset_lan``, ``tables_decide_reset_proxy``
      - A core reset in mid-traffic, with LAN records alone and with
        interlink and host records among them.
@@ -134,6 +140,13 @@ Their tests are listed in ``dv/tables``, ``dv/bufmgr``, ``dv/mac`` and
    * - ``tables_decide_write_after_search``
      - A supervision write into a free way as soon as a management search
        is answered. The searched entry must not change.
+   * - ``tables_decide_interlock_window``
+     - Both copies of 400 frames of one node, back to back, with scrubbing
+       off. Each record waits on the node entry that the record before it
+       writes, and nothing else changes its inputs while that write leaves
+       the interlock window. Every record must be taken within 20 cycles of
+       being offered, at least 11 records per 100 cycles, and the outcomes
+       must match the model.
    * - ``bufmgr_random``, ``bufmgr_backpressure``, ``bufmgr_dual_lan_release``
      - The buffer manager with models of its sources, the decision pipeline,
        the queues and the editor: random traffic with oversize frames,
@@ -474,13 +487,13 @@ commits ed222e5 and e6035fb (the two live failure tests). They shift a little as
      - The dissector checked 486 frames, 36 of them supervision frames, with
        no error and no LAN frame left undecoded.
    * - ``top_worst_rate``
-     - 68,731 records in 579,688 core cycles, 11.86 per 100 cycles, of which
+     - 68,733 records in 579,688 core cycles, 11.86 per 100 cycles, of which
        5.18 are the DAN's and 4.09 the host's. The two LANs' copies ended in
        the same core cycle at times. No ingress overflow, no DAN frame lost
-       or duplicated, and all 48,947 frames missing on the LANs refused by
+       or duplicated, and all 48,952 frames missing on the LANs refused by
        admission.
    * - ``top_worst_rate_shared``
-     - 11.85 records per 100 core cycles, one proxy entry taking 38,713
+     - 11.86 records per 100 core cycles, one proxy entry taking 38,728
        interlink and host records (one per 15 cycles), with the same
        outcome.
    * - ``top_lan_b_fail_live``
@@ -677,25 +690,36 @@ The open issues of the regression are listed below.
   reports it as a time-out. The model still has to be cut down further. Its
   two variants with the plan's rules give their counterexamples within
   seconds, and the decision pipeline model finishes with no error in
-  2,450,756 states (``make model``).
+  564,015 states (``make model``).
 - The bounded check of unique keys in the hashed table runs to depth 12. The
   shortest run that writes one key back twice needs 21 cycles, so the check
-  does not yet reach that case. Neither buffer-manager proof is unbounded:
-  ``abc pdr`` on the audit job did not decide within 45 minutes.
+  does not yet reach that case. It lets operations issue in the slots that
+  the write-back bypass serves, but the write-back of such an operation comes
+  at step 16 or later, also beyond the check. Neither buffer-manager proof
+  is unbounded: ``abc pdr`` on the audit job did not decide within 45
+  minutes.
 - Coverage is not in CI. Building the top-level testbench with coverage takes
   about 35 minutes, which does not fit the CI budget. Interim figures from
   ``make coverage`` on trees a few hours older than this one were 95.3 % of
   RTL lines and 94.1 % of branches over all tests, with the register block
   below the 90 % target (81.0 % of lines, 80.5 % of branches). They have not
   been measured on this tree.
-- The decision pipeline takes a record every 3.3 cycles with 64 active nodes
-  and every 14 cycles from a single node (``tables_decide_rate_*``), against
-  the one every two cycles the architecture planned. The set interlock
-  compares all four banks and has no bypass. Both rates are above what three
+- The decision pipeline takes a record every 2.52 cycles with 64 active
+  nodes and every 8.08 cycles from a single node (``tables_decide_rate_*``),
+  against the one every two cycles the architecture planned. The write-back
+  bypass covers the last two slots of each interlock window only, because the
+  node stage needs three cycles from its result to the new entry and the
+  drop-table write waits for admission. Both rates are above what three
   ports of minimum frames need (one every 12.9 cycles), but the margin the
   plan kept for the host port and for management operations is smaller. At
   the top level, ``top_worst_rate`` and ``top_worst_rate_shared`` offer the
-  worst same-set load with the host and table reads added, and pass.
+  worst same-set load with the host and table reads added. Both pass with
+  the bypass, at 11.86 records per 100 core cycles (5.18 from the one
+  node) and no ingress overflow, so the arrivals, not the pipeline, set
+  that rate.
+- The write-back bypass of the hashed-table engine changes the decision
+  pipeline's architecture and has not yet been through a design review by
+  reviewers outside the change.
 - No top-level test has both LANs out of window while a resynchronization run
   is open. The per-LAN run rule is checked in the design only by the decision
   testbench (``tables_decide_both_out``, ``tables_decide_stray_copy``).
@@ -732,3 +756,11 @@ The open issues of the regression are listed below.
   place-and-route build, ``make synth`` and ``make synth-pnr``). Timed with ideal clocks and
   wires by fan-out alone they miss by 74 ps and 57 ps, so a layout of the
   whole block may still miss 1,739 ps.
+- The release flow has not been run: place and route, the routed equivalence
+  proofs, gate-level simulation of the netlist and timing at the slow and fast
+  corners. ``make synth-pnr`` meets 1,739 ps on the place-and-route build by
+  the synthesis tool's estimate of the layout, with 13 ps to spare, in
+  483,018 cells, which is above the 40,000 cells at which the flow must go
+  unit by unit. ``make synth`` meets it on the full-size build with 1 ps to
+  spare, in 471,113 cells, so the margin there is nearly gone. Both are
+  estimates before placement, not timing sign-off.

@@ -181,12 +181,26 @@ module bnl_hash_table
   end
 
   // S1: REGISTER THE RAM OUTPUT
+  // A write in the cycle after the read lands too late for the RAM output, so
+  // its line is taken in place of the read line. This and the late bypass at
+  // the compare let an operation issue two slots earlier than the write of an
+  // older operation on its set would otherwise allow (ForwardSlots).
   logic [TableBanks-1:0][SetLineW-1:0] line_q;
+  logic [TableBanks-1:0] forward;
+
+  always_comb begin
+    for (int b = 0; b < TableBanks; b++) begin
+      forward[b] = write_enable[b] && write_set == stage_op[0].sets[b];
+    end
+  end
 
   // An all-zero line is the code of empty ways.
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
-      for (int b = 0; b < TableBanks; b++) line_q[b] <= read_written[b] ? read_line[b] : '0;
+      for (int b = 0; b < TableBanks; b++) begin
+        if (forward[b]) line_q[b] <= write_line[b];
+        else line_q[b] <= read_written[b] ? read_line[b] : '0;
+      end
     end
   end
 
@@ -194,9 +208,9 @@ module bnl_hash_table
   way_t [NumEntries-1:0] decoded;
   logic [NumEntries-1:0] decoded_single;
   logic [NumEntries-1:0] decoded_double;
-  way_t [NumEntries-1:0] way_q;
-  logic [NumEntries-1:0] single_q;
-  logic [NumEntries-1:0] double_q;
+  way_t [NumEntries-1:0] read_way_q;
+  logic [NumEntries-1:0] read_single_q;
+  logic [NumEntries-1:0] read_double_q;
 
   for (genvar e = 0; e < NumEntries; e++) begin : g_decode
     bnl_secded_dec #(
@@ -220,9 +234,57 @@ module bnl_hash_table
 
   always_ff @(posedge clk) begin
     if (stage_valid[1]) begin
-      way_q    <= decoded;
-      single_q <= decoded_single & read_mask;
-      double_q <= decoded_double & read_mask;
+      read_way_q    <= decoded;
+      read_single_q <= decoded_single & read_mask;
+      read_double_q <= decoded_double & read_mask;
+    end
+  end
+
+  // S3: LATE BYPASS
+  // A write in the compare cycle of a younger read of its bank and set is
+  // decoded here and replaces that bank's decoded ways, so the operation two
+  // slots behind the last bypassed one may issue too. Every bank is written
+  // with the same line.
+  way_t [ TableWays-1:0] late_ways;
+  logic [ TableWays-1:0] late_single;
+  logic [ TableWays-1:0] late_double;
+  logic [TableBanks-1:0] late_forward;
+
+  for (genvar w = 0; w < TableWays; w++) begin : g_late_decode
+    bnl_secded_dec #(
+        .DataW(WayW)
+    ) u_dec (
+        .code        (write_line[0][w*CodeW+:CodeW]),
+        .data        (late_ways[w]),
+        .single_error(late_single[w]),
+        .double_error(late_double[w])
+    );
+  end
+
+  always_comb begin
+    for (int b = 0; b < TableBanks; b++) begin
+      late_forward[b] = write_enable[b] && write_set == stage_op[2].sets[b]
+          && (stage_op[2].lookup || stage_op[2].bank == table_bank_t'(b));
+    end
+  end
+
+  // The compare stage's view of every way: the registered decode, or the
+  // late bypass.
+  way_t [NumEntries-1:0] way_q;
+  logic [NumEntries-1:0] single_q;
+  logic [NumEntries-1:0] double_q;
+
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      if (late_forward[e/TableWays]) begin
+        way_q[e]    = late_ways[e%TableWays];
+        single_q[e] = late_single[e%TableWays];
+        double_q[e] = late_double[e%TableWays];
+      end else begin
+        way_q[e]    = read_way_q[e];
+        single_q[e] = read_single_q[e];
+        double_q[e] = read_double_q[e];
+      end
     end
   end
 
@@ -369,15 +431,16 @@ module bnl_hash_table
     end
   end
 
+  // Only the target bank's ways go on, since only they are written back.
   logic target_hit_q;
   table_bank_t target_bank_q;
   table_way_t target_way_q;
   logic [TableBanks-1:0] error_banks_q;
-  logic [NumEntries-1:0] live_s6;
-  logic [NumEntries-1:0] expired_s6;
-  way_t [NumEntries-1:0] way_s6;
-  logic [NumEntries-1:0] single_s6;
-  logic [NumEntries-1:0] double_s6;
+  logic [TableWays-1:0] live_s6;
+  logic [TableWays-1:0] expired_s6;
+  way_t [TableWays-1:0] way_s6;
+  logic [TableWays-1:0] single_s6;
+  logic [TableWays-1:0] double_s6;
 
   always_ff @(posedge clk) begin
     if (stage_valid[4]) begin
@@ -387,30 +450,26 @@ module bnl_hash_table
       for (int b = 0; b < TableBanks; b++) begin
         error_banks_q[b] <= |(single_s5[b*TableWays+:TableWays] | double_s5[b*TableWays+:TableWays]);
       end
-      live_s6    <= live_q;
-      expired_s6 <= expired_q;
-      way_s6     <= way_s5;
-      single_s6  <= single_s5;
-      double_s6  <= double_s5;
+      live_s6    <= live_q[target_bank*TableWays+:TableWays];
+      expired_s6 <= expired_q[target_bank*TableWays+:TableWays];
+      way_s6     <= way_s5[target_bank*TableWays+:TableWays];
+      single_s6  <= single_s5[target_bank*TableWays+:TableWays];
+      double_s6  <= double_s5[target_bank*TableWays+:TableWays];
     end
   end
 
-  // S6: SELECT THE TARGET BANK
+  // S6: CONTEXT OF THE TARGET BANK
   context_t result_context;
   logic [TableBanks-1:0] other_errors;
 
   always_comb begin
-    int base;
-    base = target_bank_q * TableWays;
     result_context.set = stage_op[5].sets[target_bank_q];
     result_context.bank = target_bank_q;
     result_context.way = target_way_q;
-    for (int w = 0; w < TableWays; w++) begin
-      result_context.ways[w] = way_s6[base+w];
-      result_context.single_error[w] = single_s6[base+w];
-      result_context.double_error[w] = double_s6[base+w];
-      result_context.expired[w] = expired_s6[base+w];
-    end
+    result_context.ways = way_s6;
+    result_context.single_error = single_s6;
+    result_context.double_error = double_s6;
+    result_context.expired = expired_s6;
     other_errors = error_banks_q;
     other_errors[target_bank_q] = 1'b0;
   end
@@ -419,11 +478,8 @@ module bnl_hash_table
   logic res_live_next;
   way_t target_entry;
 
-  logic [TableBankW+TableWayW-1:0] target_index;
-
-  assign target_index  = {target_bank_q, target_way_q};
-  assign target_entry  = way_s6[target_index];
-  assign res_live_next = live_s6[target_index];
+  assign target_entry  = way_s6[target_way_q];
+  assign res_live_next = live_s6[target_way_q];
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -443,8 +499,8 @@ module bnl_hash_table
       res_way         <= target_way_q;
       res_set         <= stage_op[5].sets[target_bank_q];
       res_live        <= res_live_next;
-      res_entry_valid <= target_entry.valid && !double_s6[target_index];
-      res_error       <= double_s6[target_index];
+      res_entry_valid <= target_entry.valid && !double_s6[target_way_q];
+      res_error       <= double_s6[target_way_q];
       res_key         <= target_entry.key;
       res_data        <= target_entry.data;
       res_stamp       <= target_entry.stamp;
