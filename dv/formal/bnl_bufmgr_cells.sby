@@ -1,23 +1,22 @@
-# Cells of a 32-cell buffer (8 KiB) through allocation, owed masks, release and the
-# leak audit, with the descriptor table reduced as in bnl_bufmgr_audit_formal.sv.
-# The bmc task is bounded at 12 cycles. That covers pops, drops, commits, clears and
-# recoveries, but the first release ends at step 15 (cover), so releases and the audit
-# are proved in bnl_bufmgr_audit.sby on 4 cells. The prove task is run only on request.
+# Cells of a 32-cell buffer (8 KiB) through allocation, the real owed masks,
+# release and the leak audit, with the descriptor table reduced as in
+# bnl_bufmgr_audit_formal.sv. The bmc task is bounded at 12 cycles. That covers
+# pops, drops, commits, clears and recoveries, but the first release ends at
+# step 15 (cover), so conservation through releases and the audit is proved
+# without a bound in bnl_bufmgr_audit.sby on 4 cells.
 [tasks]
 bmc: gates default
 cover: default
-prove: gates
 
 [options]
 bmc: mode bmc
 bmc: depth 12
-prove: mode prove
 cover: mode cover
 cover: depth 16
+timeout 600
 
 [engines]
 bmc: abc bmc3
-prove: abc pdr
 cover: smtbmc yices
 
 [script]

@@ -402,6 +402,26 @@ module bnl_bufmgr_cells_formal
     end
   end
 
+  // OWED MASKS AS THE 4-CELL PROOF TAKES THEM
+  // The proof in bnl_bufmgr_audit_formal.sv lets any owed handle empty at any
+  // time while the release queue has room. These rules tie the real unit to it.
+  logic [NumCells-1:0] any_owed;
+
+  always_comb begin
+    any_owed = '0;
+    for (int p = 0; p < NumPorts; p++) any_owed = any_owed | owed_map[p];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst && !first_cycle) begin
+      l_owed_not_releasing : assert ((any_owed & releasing_map) == '0);
+      l_pending_releasing : assert ((u_owed.pending_map & ~releasing_map) == '0);
+      l_pick_pending : assert (!release_pick || u_owed.pending_map[release_handle]);
+      l_pick_room : assert (!release_pick || u_release.u_handles.count < 3'(4));
+      l_live : assert (live_map == (any_owed | releasing_map));
+    end
+  end
+
   // PROPERTIES
   // The buffer manager checker states the same rules for simulation: a_conservation,
   // a_free_count, a_pick_free_cell and a_no_double_free for the counts and the free map,

@@ -20,6 +20,23 @@ bind bnl_bufmgr bnl_bufmgr_checker u_checker (
     .poison_drop(resp_valid && resp_bad && resp_tag != 0 && resp_tag != TagAudit),
     .audit_reclaiming(u_audit.state == u_audit.AUDIT_RECLAIM),
     .audit_outstanding(u_audit.outstanding),
+    .prefetch_entries(u_alloc.u_prefetch.entries),
+    .prefetch_occupied(u_alloc.u_prefetch.occupied),
+    .finder_selected(u_alloc.u_finder.select_valid),
+    .audit_walking(u_audit.state == u_audit.AUDIT_WALK),
+    .audit_draining(u_audit.state == u_audit.AUDIT_DRAIN),
+    .audit_tainted(u_audit.tainted),
+    .audit_request(desc_valid[TagAudit]),
+    .audit_found(u_audit.r1_valid),
+    .reclaim_bits(reclaim_bits),
+    .reclaim_count(reclaim_count),
+    .release_outstanding(u_release.outstanding),
+    .release_cells_count(u_release.u_cells.count),
+    .release_handles(u_release.u_handles.entries),
+    .release_handles_held(u_release.u_handles.occupied),
+    .release_freeing(u_release.u_cells.entries),
+    .release_freeing_held(u_release.u_cells.occupied),
+    .pending_map(u_owed.pending_map),
     .owed_map(owed_map),
     .releasing_map(releasing_map),
     .live_map(live_map),
@@ -66,12 +83,17 @@ bind bnl_bufmgr bnl_bufmgr_checker u_checker (
     })
 );
 
-bind bnl_bufmgr_fifo bnl_bufmgr_fifo_checker u_fifo_checker (
-    .clk  (clk),
-    .rst  (rst),
-    .clear(clear),
-    .push (push),
-    .pop  (pop),
-    .empty(empty),
-    .full (count == CountW'(Depth))
+bind bnl_bufmgr_fifo bnl_bufmgr_fifo_checker #(
+    .Depth(Depth)
+) u_fifo_checker (
+    .clk      (clk),
+    .rst      (rst),
+    .clear    (clear),
+    .push     (push),
+    .pop      (pop),
+    .empty    (empty),
+    .full     (count == CountW'(Depth)),
+    .read_ptr (read_ptr),
+    .write_ptr(write_ptr),
+    .count    (count)
 );

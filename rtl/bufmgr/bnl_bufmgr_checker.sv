@@ -2,8 +2,13 @@
 module bnl_bufmgr_checker
   import bnl_pkg::*;
 #(
-    parameter int PrefetchCountW = 3,
-    parameter int OutstandingW   = 3
+    parameter  int PrefetchCountW = 3,
+    parameter  int OutstandingW   = 3,
+    parameter  int FifoDepth      = 4,
+    parameter  int WordW          = 32,
+    localparam int FifoCountW     = $clog2(FifoDepth + 1),
+    localparam int ReclaimCountW  = $clog2(WordW + 1),
+    localparam int FreeingW       = CellW + 1 + MaxCellsPerFrame * CellW + CellsInFrameW
 ) (
     input logic                                           clk,
     input logic                                           rst,
@@ -26,6 +31,24 @@ module bnl_bufmgr_checker
     input logic                                           starve_drop,
     input logic                                           poison_drop,
     input logic        [  OutstandingW-1:0]               audit_outstanding,
+    // PIPELINES BEHIND THE COUNTS
+    input cell_t       [     FifoDepth-1:0]               prefetch_entries,
+    input logic        [     FifoDepth-1:0]               prefetch_occupied,
+    input logic                                           finder_selected,
+    input logic                                           audit_walking,
+    input logic                                           audit_draining,
+    input logic                                           audit_tainted,
+    input logic                                           audit_request,
+    input logic                                           audit_found,
+    input logic        [         WordW-1:0]               reclaim_bits,
+    input logic        [ ReclaimCountW-1:0]               reclaim_count,
+    input logic        [  OutstandingW-1:0]               release_outstanding,
+    input logic        [    FifoCountW-1:0]               release_cells_count,
+    input cell_t       [     FifoDepth-1:0]               release_handles,
+    input logic        [     FifoDepth-1:0]               release_handles_held,
+    input logic        [     FifoDepth-1:0][FreeingW-1:0] release_freeing,
+    input logic        [     FifoDepth-1:0]               release_freeing_held,
+    input logic        [      NumCells-1:0]               pending_map,
     // HANDLE STATE
     input logic        [      NumPorts-1:0][NumCells-1:0] owed_map,
     input logic        [      NumCells-1:0]               releasing_map,
@@ -78,6 +101,29 @@ module bnl_bufmgr_checker
   a_free_committed_disjoint :
   assert property (@(posedge clk) disable iff (rst) (free_map & uncommitted_map) == '0);
 
+  // PREFETCHED CELLS
+  logic [NumCells-1:0] prefetch_map;
+  logic                prefetch_repeated;
+
+  always_comb begin
+    prefetch_map = '0;
+    prefetch_repeated = 1'b0;
+    for (int k = 0; k < FifoDepth; k++) begin
+      if (prefetch_occupied[k]) begin
+        if (prefetch_map[prefetch_entries[k]]) prefetch_repeated = 1'b1;
+        prefetch_map[prefetch_entries[k]] = 1'b1;
+      end
+    end
+  end
+
+  a_prefetch_room :
+  assert property (@(posedge clk) disable iff (rst)
+      int'(prefetched) + int'(finder_selected) <= FifoDepth);
+
+  a_prefetch_cells :
+  assert property (@(posedge clk) disable iff (rst)
+      !prefetch_repeated && (prefetch_map & (free_map | ~uncommitted_map)) == '0);
+
   // ALLOCATION AND FREEING
   a_pick_free_cell :
   assert property (@(posedge clk) disable iff (rst) (picked_now & ~free_map) == '0);
@@ -102,6 +148,87 @@ module bnl_bufmgr_checker
 
   a_reclaim_after_marks :
   assert property (@(posedge clk) disable iff (rst) audit_reclaiming |-> audit_outstanding == '0);
+
+  // LEAK AUDIT
+  // Reads are in flight only while the walk runs or drains, and a sweep that met
+  // an unreadable live descriptor never reclaims.
+  a_audit_idle :
+  assert property (@(posedge clk) disable iff (rst)
+      !audit_walking && !audit_draining |-> audit_outstanding == '0);
+
+  a_audit_request :
+  assert property (@(posedge clk) disable iff (rst) audit_request |-> audit_walking);
+
+  a_reclaim_untainted :
+  assert property (@(posedge clk) disable iff (rst) audit_reclaiming |-> !audit_tainted);
+
+  a_reclaim_in_sweep :
+  assert property (@(posedge clk) disable iff (rst)
+      audit_found || reclaim_valid |-> audit_reclaiming);
+
+  a_reclaim_count :
+  assert property (@(posedge clk) disable iff (rst)
+      reclaim_valid |-> int'(reclaim_count) == $countones(
+      reclaim_bits
+  ) && reclaim_bits != '0);
+
+  // Every cell of a live frame is marked before the audit frees anything.
+  cell_t [NumCells-1:0][MaxCellsPerFrame-1:0] frame_cells;
+  logic  [NumCells-1:0][   CellsInFrameW-1:0] frame_num_cells;
+  logic                                       live_cell_unmarked;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid) begin
+      frame_cells[stage_handle] <= stage_desc.cells;
+      frame_num_cells[stage_handle] <= stage_desc.num_cells;
+    end
+  end
+
+  always_comb begin
+    live_cell_unmarked = 1'b0;
+    if (audit_reclaiming) begin
+      for (int h = 0; h < NumCells; h++) begin
+        for (int i = 0; i < MaxCellsPerFrame; i++) begin
+          if (live_map[h] && CellsInFrameW'(i) < frame_num_cells[h]
+              && !mark_map[frame_cells[h][i]]) begin
+            live_cell_unmarked = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_live_frames_marked :
+  assert property (@(posedge clk) disable iff (rst) audit_reclaiming |-> !live_cell_unmarked);
+
+  // RELEASE PIPELINE
+  logic  [NumCells-1:0] release_map;
+  logic                 release_repeated;
+  cell_t                freeing_handle;
+
+  always_comb begin
+    release_map = '0;
+    release_repeated = 1'b0;
+    for (int k = 0; k < FifoDepth; k++) begin
+      if (release_handles_held[k]) begin
+        if (release_map[release_handles[k]]) release_repeated = 1'b1;
+        release_map[release_handles[k]] = 1'b1;
+      end
+      freeing_handle = release_freeing[k][FreeingW-1-:CellW];
+      if (release_freeing_held[k]) begin
+        if (release_map[freeing_handle]) release_repeated = 1'b1;
+        release_map[freeing_handle] = 1'b1;
+      end
+    end
+  end
+
+  a_release_room :
+  assert property (@(posedge clk) disable iff (rst)
+      int'(release_outstanding) + int'(release_cells_count) <= FifoDepth);
+
+  a_release_handles :
+  assert property (@(posedge clk) disable iff (rst)
+      !release_repeated && (release_map & (~releasing_map | pending_map)) == '0);
 
   // OWED MASKS
   a_commit_uncommitted :

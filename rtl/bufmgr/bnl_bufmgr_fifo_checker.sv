@@ -1,12 +1,19 @@
 // Overflow and underflow checks of the buffer manager's small FIFOs.
-module bnl_bufmgr_fifo_checker (
-    input logic clk,
-    input logic rst,
-    input logic clear,
-    input logic push,
-    input logic pop,
-    input logic empty,
-    input logic full
+module bnl_bufmgr_fifo_checker #(
+    parameter  int Depth  = 4,
+    localparam int PtrW   = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int CountW = $clog2(Depth + 1)
+) (
+    input logic              clk,
+    input logic              rst,
+    input logic              clear,
+    input logic              push,
+    input logic              pop,
+    input logic              empty,
+    input logic              full,
+    input logic [  PtrW-1:0] read_ptr,
+    input logic [  PtrW-1:0] write_ptr,
+    input logic [CountW-1:0] count
 );
 
   a_no_overflow :
@@ -14,5 +21,9 @@ module bnl_bufmgr_fifo_checker (
 
   a_no_underflow :
   assert property (@(posedge clk) disable iff (rst || clear) pop |-> !empty);
+
+  a_pointers :
+  assert property (@(posedge clk) disable iff (rst || clear)
+      int'(count) <= Depth && int'(write_ptr) == (int'(read_ptr) + int'(count)) % Depth);
 
 endmodule
