@@ -83,6 +83,24 @@ bind bnl_bufmgr bnl_bufmgr_checker u_checker (
     })
 );
 
+bind bnl_bufmgr_desc bnl_bufmgr_desc_checker u_desc_checker (
+    .clk         (clk),
+    .rst         (rst),
+    .write_valid (write_valid),
+    .write_handle(write_handle),
+    .write_desc  (write_desc),
+    .grant_valid (grant_valid),
+    .resp_valid  (resp_valid),
+    .resp_handle (resp_handle),
+    .corrected   (corrected),
+    .stale_now   (stale_now),
+    .fix_valid   (fix_valid),
+    .fix_handle  (fix_handle),
+    .fix_desc    (fix_desc),
+    .fix_issue   (fix_issue),
+    .fix_dropped (fix_dropped)
+);
+
 bind bnl_bufmgr_fifo bnl_bufmgr_fifo_checker #(
     .Depth(Depth)
 ) u_fifo_checker (

@@ -40,6 +40,7 @@ module bnl_bufmgr_desc
   logic              grant_valid;
   logic  [ TagW-1:0] grant_tag;
   cell_t             grant_handle;
+  desc_t             encode_desc;
   logic  [CodeW-1:0] write_code;
   logic  [CodeW-1:0] flip;
   logic              inject_now;
@@ -57,14 +58,20 @@ module bnl_bufmgr_desc
   logic  [ TagW-1:0] s1_tag;
   cell_t             s1_handle;
   logic              s1_poisoned;
+  logic              s1_stale;
+  logic              s1_fixed;
   logic              s2_valid;
   logic  [ TagW-1:0] s2_tag;
   cell_t             s2_handle;
   logic              s2_poisoned;
+  logic              s2_stale;
+  logic              s2_fixed;
   logic              s3_valid;
   logic  [ TagW-1:0] s3_tag;
   cell_t             s3_handle;
   logic              s3_poisoned;
+  logic              s3_stale;
+  logic              s3_fixed;
   logic  [CodeW-1:0] s3_code;
   desc_t             s3_desc;
   logic              s3_single;
@@ -72,14 +79,31 @@ module bnl_bufmgr_desc
   logic              s4_poisoned;
   logic              s4_single;
   logic              s4_double;
+  logic              s4_stale;
+  logic              s4_fixed;
   logic              already_poisoned;
+  logic              already_fixed;
+  logic              stale_now;
+
+  // WRITE-BACK OF CORRECTED DESCRIPTORS
+  logic              fix_load;
+  logic              fix_valid;
+  cell_t             fix_handle;
+  desc_t             fix_desc;
+  logic              fix_issue;
+  /* verilator lint_off UNUSEDSIGNAL */  // watched by the bound checker
+  logic              fix_dropped;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ARBITER
+  // The commit write goes first, then a pending write-back, then the reads.
+  assign fix_issue = fix_valid && !write_valid;
+
   always_comb begin
     grant_valid = 1'b0;
     grant_tag   = '0;
     read_ready  = '0;
-    if (!write_valid) begin
+    if (!write_valid && !fix_valid) begin
       for (int r = NumRequesters - 1; r >= 0; r--) begin
         if (read_valid[r]) begin
           grant_valid = 1'b1;
@@ -92,10 +116,12 @@ module bnl_bufmgr_desc
   end
 
   // ENCODE
+  assign encode_desc = write_valid ? write_desc : fix_desc;
+
   bnl_secded_enc #(
       .DataW(DescW)
   ) u_enc (
-      .data(write_desc),
+      .data(encode_desc),
       .code(write_code)
   );
 
@@ -128,18 +154,20 @@ module bnl_bufmgr_desc
       ram_we   <= 1'b0;
       s1_valid <= 1'b0;
     end else begin
-      ram_en   <= write_valid || grant_valid;
-      ram_we   <= write_valid;
+      ram_en   <= write_valid || fix_issue || grant_valid;
+      ram_we   <= write_valid || fix_issue;
       s1_valid <= grant_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    ram_addr <= write_valid ? write_handle : grant_handle;
+    ram_addr <= write_valid ? write_handle : fix_issue ? fix_handle : grant_handle;
     ram_wdata <= write_code ^ flip;
     s1_tag <= grant_tag;
     s1_handle <= grant_handle;
     s1_poisoned <= poison_map[grant_handle];
+    s1_stale <= 1'b0;
+    s1_fixed <= fix_load && resp_handle == grant_handle;
   end
 
   bnl_ram_sp #(
@@ -167,13 +195,21 @@ module bnl_bufmgr_desc
     end
   end
 
+  // A read in flight returns the word as it was when the read was granted. It
+  // is stale once the commit writes its handle, and must not be written back
+  // then. It is fixed once a write-back of its handle is under way, and its
+  // correction has then been counted already.
   always_ff @(posedge clk) begin
     s2_tag <= s1_tag;
     s2_handle <= s1_handle;
     s2_poisoned <= s1_poisoned;
+    s2_stale <= s1_stale || (write_valid && write_handle == s1_handle);
+    s2_fixed <= s1_fixed || (fix_load && resp_handle == s1_handle);
     s3_tag <= s2_tag;
     s3_handle <= s2_handle;
     s3_poisoned <= s2_poisoned;
+    s3_stale <= s2_stale || (write_valid && write_handle == s2_handle);
+    s3_fixed <= s2_fixed || (fix_load && resp_handle == s2_handle);
     s3_code <= ram_rdata;
   end
 
@@ -193,14 +229,17 @@ module bnl_bufmgr_desc
     s4_poisoned <= s3_poisoned;
     s4_single <= s3_single;
     s4_double <= s3_double;
+    s4_stale <= s3_stale || (write_valid && write_handle == s3_handle);
+    s4_fixed <= s3_fixed || (fix_load && resp_handle == s3_handle);
   end
 
   // POISON
   // The flag is looked up again at the response, so that two reads of one bad
   // descriptor in flight together count it once.
   assign already_poisoned = s4_poisoned || poison_map[resp_handle];
+  assign already_fixed = s4_fixed || (fix_valid && fix_handle == resp_handle);
   assign resp_bad = already_poisoned || s4_double;
-  assign corrected = resp_valid && s4_single && !already_poisoned;
+  assign corrected = resp_valid && s4_single && !already_poisoned && !already_fixed;
   assign uncorrectable = resp_valid && s4_double && !already_poisoned;
 
   always_ff @(posedge clk) begin
@@ -209,6 +248,33 @@ module bnl_bufmgr_desc
     end else begin
       if (uncorrectable) poison_map[resp_handle] <= 1'b1;
       if (write_valid) poison_map[write_handle] <= 1'b0;
+    end
+  end
+
+  // WRITE-BACK
+  // A corrected word is written back unless the commit has rewritten its handle
+  // since the read. One write-back waits at a time, and reads are held while it
+  // does, so no read can fetch the old word after the correction was counted. A
+  // second correction that comes while the first still waits behind a commit
+  // write is counted but not written back.
+  assign stale_now = s4_stale || (write_valid && write_handle == resp_handle);
+  assign fix_load = corrected && !stale_now && (!fix_valid || fix_issue);
+  assign fix_dropped = corrected && !stale_now && fix_valid && !fix_issue;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fix_valid <= 1'b0;
+    end else if (fix_load) begin
+      fix_valid <= 1'b1;
+    end else if (fix_issue || (write_valid && write_handle == fix_handle)) begin
+      fix_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fix_load) begin
+      fix_handle <= resp_handle;
+      fix_desc   <= resp_desc;
     end
   end
 

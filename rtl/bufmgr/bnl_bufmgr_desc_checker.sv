@@ -1,0 +1,76 @@
+// Write-back hazards of the descriptor table, bound into bnl_bufmgr_desc for simulation.
+module bnl_bufmgr_desc_checker
+  import bnl_pkg::*;
+(
+    input logic  clk,
+    input logic  rst,
+    input logic  write_valid,
+    input cell_t write_handle,
+    input desc_t write_desc,
+    input logic  grant_valid,
+    input logic  resp_valid,
+    input cell_t resp_handle,
+    input logic  corrected,
+    input logic  stale_now,
+    input logic  fix_valid,
+    input cell_t fix_handle,
+    input desc_t fix_desc,
+    input logic  fix_issue,
+    input logic  fix_dropped
+);
+
+  // LAST DESCRIPTOR WRITTEN PER HANDLE
+  desc_t                committed    [NumCells];
+  logic  [NumCells-1:0] written_back;
+
+  always_ff @(posedge clk) begin
+    if (write_valid) committed[write_handle] <= write_desc;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      written_back <= '0;
+    end else begin
+      if (fix_issue) written_back[fix_handle] <= 1'b1;
+      if (write_valid) written_back[write_handle] <= 1'b0;
+    end
+  end
+
+  // WRITE-BACK
+  // A write-back carries the descriptor that the commit last wrote for its handle,
+  // so it never brings back an older frame's descriptor over a newer one.
+  a_fix_is_current :
+  assert property (@(posedge clk) disable iff (rst)
+      fix_issue |-> fix_desc == committed[fix_handle]);
+
+  a_fix_after_commit_write :
+  assert property (@(posedge clk) disable iff (rst) fix_issue |-> !write_valid);
+
+  a_fix_cancelled_by_commit :
+  assert property (@(posedge clk) disable iff (rst)
+      fix_valid && write_valid && write_handle == fix_handle |=> !fix_valid || fix_handle != $past(
+      write_handle
+  ));
+
+  a_reads_wait_for_fix :
+  assert property (@(posedge clk) disable iff (rst) fix_valid |-> !grant_valid);
+
+  // A word written back is clean, so its handle is not counted again until the
+  // commit writes it anew.
+  a_corrected_once :
+  assert property (@(posedge clk) disable iff (rst) corrected |-> !written_back[resp_handle]);
+
+  // COVER POINTS
+  c_fix_written :
+  cover property (@(posedge clk) disable iff (rst) fix_issue);
+
+  c_fix_waits :
+  cover property (@(posedge clk) disable iff (rst) fix_valid && write_valid);
+
+  c_stale_correction :
+  cover property (@(posedge clk) disable iff (rst) resp_valid && corrected && stale_now);
+
+  c_fix_dropped :
+  cover property (@(posedge clk) disable iff (rst) fix_dropped);
+
+endmodule
