@@ -1355,6 +1355,7 @@ module bnl_tb;
       "top_ecc_buffer_double": test_ecc_buffer_double();
       "top_ecc_buffer_single": test_ecc_buffer_single();
       "top_ecc_descriptor": test_ecc_descriptor();
+      "top_ecc_descriptor_single": test_ecc_descriptor_single();
       "top_ecc_next_pointer": test_ecc_next_pointer();
       "top_ecc_table": test_ecc_table();
       "top_ptp_residence": test_ptp_residence();

@@ -332,6 +332,66 @@ task automatic test_ecc_descriptor();
   for (int i = 0; i < 20; i++) push_interlink(93, random_length(64, 1522));
 endtask
 
+// DESCRIPTOR, SINGLE-BIT ERROR, AUDIT RUNNING THROUGHOUT
+// Sweeps run back to back from the first frame to the last, so a waiting
+// descriptor is read by every sweep as well as by both LAN readers and its
+// release. The flipped bit must count once, and no sweep may take a cell.
+task automatic test_ecc_descriptor_single();
+  byte_q_t stored;
+  xgmii_item victim;
+  longint unsigned corrected_before;
+  longint unsigned corrected_after;
+  longint unsigned uncorrectable_before;
+  longint unsigned uncorrectable_after;
+  longint unsigned reclaimed_before;
+  longint unsigned reclaimed_after;
+  int baseline;
+
+  set_audit_interval(1);
+  for (int i = 0; i < 10; i++) push_interlink(95, random_length(64, 1522));
+  drain();
+  read_cells(baseline);
+  clear_irqs();
+  read_box(MIB_DESC_CORRECTED, corrected_before);
+  read_box(MIB_DESC_UNCORRECTABLE, uncorrectable_before);
+  read_box(MIB_AUDIT_RECLAIMED, reclaimed_before);
+
+  step("single-bit error in a queued descriptor");
+  fill_lan_queues();
+  arm_injection(MEM_DESCRIPTOR, 7);
+  stored = new_frame(san_mac(96), 1200 - FcsBytes);
+  victim = new_item(with_fcs(stored));
+  push_port(2, victim);
+  wait_item_sent(victim);
+  wait_injection_spent("descriptor single");
+  for (int i = 0; i < 20; i++) begin
+    push_interlink(97, random_length(64, 1522));
+    if (i % 2 == 0) void'(push_pair(98, random_length(64, 600)));
+  end
+  drain();
+
+  step("error outcome");
+  read_box(MIB_DESC_CORRECTED, corrected_after);
+  read_box(MIB_DESC_UNCORRECTABLE, uncorrectable_after);
+  read_box(MIB_AUDIT_RECLAIMED, reclaimed_after);
+  if (corrected_after - corrected_before != 1) begin
+    tb_fail($sformatf(
+            "DESC_CORRECTED rose by %0d, once expected", corrected_after - corrected_before));
+  end
+  if (uncorrectable_after != uncorrectable_before) tb_fail("DESC_UNCORRECTABLE counted");
+  if (reclaimed_after != reclaimed_before) begin
+    tb_fail(
+        $sformatf(
+        "the leak audit reclaimed %0d cells with no frame lost", reclaimed_after - reclaimed_before
+        ));
+  end
+  expect_irq(IRQ_CORRECTED, 1, "descriptor single");
+  expect_irq(IRQ_DESC_UNCORRECTABLE, 0, "descriptor single");
+  expect_irq(IRQ_AUDIT_RECLAIMED, 0, "descriptor single");
+  wait_cells_back(baseline, "descriptor single");
+  set_audit_interval(0);
+endtask
+
 // NEXT POINTER OF LAN A, DOUBLE-BIT ERROR
 // Host frames for LAN A alone come on top of interlink frames for both
 // LANs, so LAN A builds a queue, and the error is armed once it has one.
