@@ -37,6 +37,8 @@ bind bnl_bufmgr bnl_bufmgr_checker u_checker (
     .release_freeing(u_release.u_cells.entries),
     .release_freeing_held(u_release.u_cells.occupied),
     .pending_map(u_owed.pending_map),
+    .release_done(release_done),
+    .release_done_handle(release_done_handle),
     .owed_map(owed_map),
     .releasing_map(releasing_map),
     .live_map(live_map),

@@ -49,6 +49,8 @@ module bnl_bufmgr_checker
     input logic        [     FifoDepth-1:0][FreeingW-1:0] release_freeing,
     input logic        [     FifoDepth-1:0]               release_freeing_held,
     input logic        [      NumCells-1:0]               pending_map,
+    input logic                                           release_done,
+    input cell_t                                          release_done_handle,
     // HANDLE STATE
     input logic        [      NumPorts-1:0][NumCells-1:0] owed_map,
     input logic        [      NumCells-1:0]               releasing_map,
@@ -200,6 +202,40 @@ module bnl_bufmgr_checker
 
   a_live_frames_marked :
   assert property (@(posedge clk) disable iff (rst) audit_reclaiming |-> !live_cell_unmarked);
+
+  // LIVE FRAMES
+  // Nothing frees a cell of a live frame but that frame's own release. The cells
+  // are gathered only in cycles that free some, to keep the simulation fast.
+  logic                live_frames_checked;
+  logic [NumCells-1:0] live_cells;
+
+  assign live_frames_checked = reclaim_valid || (!drop_valid && returned_now != '0);
+
+  always_comb begin
+    live_cells = '0;
+    if (live_frames_checked) begin
+      for (int h = 0; h < NumCells; h++) begin
+        for (int i = 0; i < MaxCellsPerFrame; i++) begin
+          if (live_map[h] && !(release_done && release_done_handle == cell_t'(h))
+              && CellsInFrameW'(i) < frame_num_cells[h]) begin
+            live_cells[frame_cells[h][i]] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_live_cells_allocated :
+  assert property (@(posedge clk) disable iff (rst)
+      live_frames_checked |-> (live_cells & (free_map | uncommitted_map)) == '0);
+
+  a_release_spares_live :
+  assert property (@(posedge clk) disable iff (rst)
+      !drop_valid |-> (returned_now & live_cells) == '0);
+
+  a_reclaim_spares_live :
+  assert property (@(posedge clk) disable iff (rst)
+      reclaim_valid |-> (reclaim_map & live_cells) == '0);
 
   // RELEASE PIPELINE
   logic  [NumCells-1:0] release_map;
