@@ -58,7 +58,6 @@ module bnl_bufmgr_desc
   logic  [ TagW-1:0] s1_tag;
   cell_t             s1_handle;
   logic              s1_poisoned;
-  logic              s1_stale;
   logic              s1_fixed;
   logic              s2_valid;
   logic  [ TagW-1:0] s2_tag;
@@ -166,7 +165,6 @@ module bnl_bufmgr_desc
     s1_tag <= grant_tag;
     s1_handle <= grant_handle;
     s1_poisoned <= poison_map[grant_handle];
-    s1_stale <= 1'b0;
     s1_fixed <= fix_load && resp_handle == grant_handle;
   end
 
@@ -195,15 +193,15 @@ module bnl_bufmgr_desc
     end
   end
 
-  // A read in flight returns the word as it was when the read was granted. It
-  // is stale once the commit writes its handle, and must not be written back
-  // then. It is fixed once a write-back of its handle is under way, and its
-  // correction has then been counted already.
+  // A read in flight returns the word as it was when the read was granted,
+  // because no write shares the grant cycle. It is stale once the commit writes
+  // its handle, and must not be written back then. It is fixed once a write-back
+  // of its handle is under way, and its correction has then been counted.
   always_ff @(posedge clk) begin
     s2_tag <= s1_tag;
     s2_handle <= s1_handle;
     s2_poisoned <= s1_poisoned;
-    s2_stale <= s1_stale || (write_valid && write_handle == s1_handle);
+    s2_stale <= write_valid && write_handle == s1_handle;
     s2_fixed <= s1_fixed || (fix_load && resp_handle == s1_handle);
     s3_tag <= s2_tag;
     s3_handle <= s2_handle;
