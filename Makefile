@@ -47,8 +47,10 @@ formal:
 	  (cd $$(dirname $$job) && sby -f $$(basename $$job)); done
 
 formal-ci:
-	set -e; for job in $$(find dv/formal -name '*.sby' | sort); do \
-	  (cd $$(dirname $$job) && sby -f $$(basename $$job)); done
+	set -e; for job in $$(find dv/formal -maxdepth 1 -name '*.sby' | sort); do \
+	  (cd $$(dirname $$job) && sby -f $$(basename $$job)); \
+	  for status in $${job%.sby}_*/status; do \
+	    grep -q '^PASS ' $$status || { echo "$$status: not a pass"; exit 1; }; done; done
 	cd dv/tables/formal && sby -f bnl_hash_table.sby bmc
 
 # LINE, BRANCH AND COVER-POINT COVERAGE (outside CI, the top-level build is long)
