@@ -27,9 +27,12 @@ their results are those of the regression, not of this table. A part marked
        records in flight and the release pipeline, and the audit marks it.
      - ``bufmgr_audit_light``, ``bufmgr_audit_heavy``, and the formal job
        ``bnl_bufmgr_audit.sby`` (no reclaim of an uncommitted or live cell,
-       bounded at 20 cycles on 4 cells). ``top_ecc_descriptor`` covers in
-       part, with the audit running every 20,000 cycles under traffic. A
-       top-level test with the audit running throughout: not yet written.
+       proved without a bound on 4 cells with the owed masks abstracted).
+       ``top_ecc_descriptor_single`` runs the audit back to back through a
+       whole top-level test under traffic on every port and a descriptor
+       error, and requires every frame intact and nothing reclaimed. It does
+       not force a sweep into the exact cycles of a pick, a drop or a
+       commit, which the proof and the unit tests cover.
    * - DR-2
      - A DAN restarts its sequence from 30,000 to 0. Both copies are out of
        window, the highest stays, and every frame is delivered twice for
@@ -209,3 +212,23 @@ their results are those of the regression, not of this table. A part marked
      - ``cdc_fifo_fast_write``, ``cdc_fifo_fast_read``,
        ``cdc_fifo_near_equal``, ``cdc_fifo_core_pair`` and their four
        ``cdc_fifo_jitter_*`` forms
+   * - DR-26
+     - A descriptor with one flipped bit is corrected on each read but never
+       repaired, so it is counted by every reader, the release and every
+       sweep, and a second flip in the same word makes it uncorrectable. A
+       plain write-back would race the commit: a read in flight returns the
+       old frame's descriptor after its handle was released and committed
+       again, and writing it back would bring the old frame back.
+     - medium
+     - A corrected descriptor is written back through the table's port after
+       the commit write and ahead of the reads, which wait while it is
+       pending. A commit write to the same handle cancels the write-back,
+       and a read that saw its handle rewritten after it was granted is not
+       written back. Reads of the handle already in flight are not counted
+       again. The bound checker requires each write-back to carry the
+       descriptor last committed for its handle and no handle to count
+       again once written back.
+     - ``bufmgr_descriptor_ecc``, ``bufmgr_descriptor_single`` and
+       ``top_ecc_descriptor_single`` (one count per flipped bit, not one per
+       read). No test is known to reach the race with a commit write, which
+       the assertions would catch in any run that does.

@@ -141,6 +141,11 @@ Their tests are listed in ``dv/tables``, ``dv/bufmgr``, ``dv/mac`` and
        ``bufmgr_descriptor_ecc``, ``bufmgr_live_descriptor_flip``
      - Single and double-bit errors in buffer words and descriptors, random
        buffer flips, and a descriptor flipped while its frame is read.
+   * - ``bufmgr_descriptor_single``
+     - Twelve single-bit errors in descriptors of frames owed to both LANs,
+       with slow readers and the audit sweeping back to back, so each
+       descriptor is read many times. The corrected count must equal the
+       number of errors, because each corrected descriptor is written back.
    * - ``bufmgr_audit_light``, ``bufmgr_audit_heavy``
      - The leak audit under light load, and running back to back under heavy
        load with link drops, recoveries and descriptor errors.
@@ -257,6 +262,12 @@ The top-level tests are listed in ``dv/top/tests.list``.
      - An uncorrectable descriptor of a queued frame: the frame never
        leaves, each LAN counts one flush, and the leak audit reclaims its
        cells.
+   * - ``top_ecc_descriptor_single``
+     - A single-bit error injected into a descriptor while both LAN queues
+       hold frames, with the leak audit sweeping back to back through the
+       whole test under traffic on every port. ``MIB_DESC_CORRECTED`` must
+       rise by exactly one, the audit must reclaim nothing, every frame must
+       arrive intact, and the cells must return.
    * - ``top_ecc_next_pointer``
      - An uncorrectable next pointer of LAN A under a backlog. Frames sent,
        flushed and refused must add up to those given, and the cells must
@@ -410,21 +421,91 @@ checkers.
        under way. Bounded model check to depth 24, with a cover task of the
        same depth.
    * - ``dv/formal/bnl_bufmgr_audit.sby``
-     - The leak audit beside allocation and release on 4 cells (1 KiB):
-       free plus allocated cells equal the total, no free cell is held, and
-       neither a release nor an audit reclaim frees an uncommitted or live
-       cell. Bounded at 20 cycles, which includes the first reclaim of an
-       orphan (cover step 19).
+     - Cell conservation on 4 cells (1 KiB, the smallest buffer size a build
+       takes, in two bitmap words of two)
+       with allocation, release and the leak audit. Free plus allocated cells
+       equal the total, both counts match the cells held, no free cell is
+       held, and neither a release nor an audit reclaim frees an uncommitted
+       or live cell. Unbounded, by induction over two steps. The cover task
+       reaches a release at step 13, a finished sweep at step 14 and an
+       orphan reclaimed beside a release at step 19.
    * - ``dv/formal/bnl_bufmgr_cells.sby``
-     - The same cell properties on 32 cells (8 KiB) with allocation, owed
-       masks, release, recoveries and the audit. Bounded at 12 cycles, which
-       covers pops, drops, commits, clears and recoveries, but not a release
-       (the first ends at step 15), so releases and the audit rest on the
-       4-cell job.
+     - The same cell properties on 32 cells (8 KiB) with the real owed
+       masks and their recoveries, and the rules that tie the owed masks to
+       the 4-cell proof. Bounded at 12 cycles, which covers pops, drops,
+       commits, clears and recoveries but not a release (cover step 15).
 
-Each buffer-manager job also has a ``prove`` task by property-directed
-reachability, which is run only on request and has no recorded result. No
-job yet proves that a handle is released once after its last owed bit
+The 4-cell proof abstracts the owed masks to one bit per handle, any of
+which can empty at any time while the release queue has room, and it
+reduces the descriptor table to the last descriptor written per handle with
+the real read latency, any answer of which may come back unreadable. The
+induction rests on invariants stated in the harness beside the properties:
+
+- every cell is in exactly one of the free bitmap, the prefetch FIFO, a
+  writer's open frame or a committed frame, and the uncommitted bitmap is
+  the prefetch FIFO plus the open frames;
+- the prefetch FIFO holds distinct cells and never overflows, counting the
+  pick already under way;
+- live frames are disjoint and their stored descriptors name exactly their
+  cells, handle cell first;
+- every handle in the release pipeline is releasing and appears once, every
+  copy of a descriptor in flight equals the stored one, and the reads out
+  plus the answers waiting never exceed the freeing queue;
+- while the audit walks or drains, each live frame is marked, or its read
+  is still ahead (in the walk, the request register or in flight), or the
+  sweep is tainted; while it reclaims, every live frame is marked and no
+  read is out;
+- the words in the reclaim pipeline follow the sweep one stage apart, and
+  the cells found in them are committed cells of no live frame.
+
+The invariants that can be written on the RTL alone are also concurrent
+assertions in ``bnl_bufmgr_checker.sv`` and ``bnl_bufmgr_fifo_checker.sv``
+(``a_prefetch_room``, ``a_prefetch_cells``, ``a_audit_idle``,
+``a_audit_request``, ``a_reclaim_untainted``, ``a_reclaim_in_sweep``,
+``a_reclaim_count``, ``a_live_frames_marked``, ``a_release_room``,
+``a_release_handles`` and ``a_pointers``), beside ``a_conservation``,
+``a_free_count`` and the rules listed in the harness. The checker keeps the
+cells of the last descriptor committed per handle, so the rules on live
+frames are checked there too (``a_live_cells_allocated``,
+``a_release_spares_live``, ``a_reclaim_spares_live``). The rest need the
+harness's record of which cells a writer holds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 16 34
+
+   * - Job and task
+     - Engine
+     - Depth
+     - Run time
+   * - ``bnl_bufmgr_audit.sby`` ``prove``
+     - ``smtbmc yices``
+     - induction, 2
+     - 57 s
+   * - ``bnl_bufmgr_audit.sby`` ``cover``
+     - ``smtbmc yices``
+     - 20
+     - 6 s
+   * - ``bnl_bufmgr_cells.sby`` ``bmc``
+     - ``abc bmc3``
+     - 12
+     - 53 s
+   * - ``bnl_bufmgr_cells.sby`` ``cover``
+     - ``smtbmc yices``
+     - 16
+     - 14 s
+
+The times are the wall-clock times sby reported in one run of
+``make formal-ci`` (2 minutes 33 seconds in all, with the table job) on an
+8-core machine shared with other work, where the two tasks of a job run side
+by side. Each buffer-manager job has a time-out of 600 s. sby ends with a
+non-zero status on a failed, undecided or timed-out task, and
+``make formal-ci`` also requires the status file of every buffer-manager task
+to read PASS. An induction with the same
+invariants on the 32-cell job did not finish within 12 minutes with yices or
+10 minutes with bitwuzla, so that job stays bounded.
+
+No job yet proves that a handle is released once after its last owed bit
 clears, or that the crossing FIFOs lose, duplicate and reorder nothing. The
 crossing FIFOs are covered by the ``cdc_fifo_*`` stress tests instead.
 
@@ -489,8 +570,7 @@ The open issues of the regression are listed below.
   2,450,756 states (``make model``).
 - The bounded check of unique keys in the hashed table runs to depth 12. The
   shortest run that writes one key back twice needs 21 cycles, so the check
-  does not yet reach that case. Neither buffer-manager proof is unbounded:
-  ``abc pdr`` on the audit job did not decide within 45 minutes.
+  does not yet reach that case.
 - Coverage is not in CI. Building the top-level testbench with coverage takes
   about 35 minutes, which does not fit the CI budget. Interim figures from
   ``make coverage`` on trees a few hours older than this one were 95.3 % of
@@ -511,9 +591,19 @@ The open issues of the regression are listed below.
 - No top-level test has both LANs out of window while a resynchronization run
   is open. The per-LAN run rule is checked in the design only by the decision
   testbench (``tables_decide_both_out``, ``tables_decide_stray_copy``).
-- A corrected descriptor error is counted but not written back to the
-  descriptor table, so a word with one flipped bit is corrected again on
-  every read.
+- The descriptor table holds one write-back at a time. A second
+  descriptor corrected while the first write-back still waits behind a
+  commit write is counted but not written back, so its next read corrects
+  and counts it again. No test has met this case, which needs two
+  descriptors with single-bit errors read within a few cycles.
+- ``make formal`` finds its jobs with a search of the whole ``dv`` tree,
+  which also picks up the ``config.sby`` files that earlier runs leave in
+  the jobs' work folders, so the target fails in a tree where a job has run
+  before. ``make formal-ci`` searches only the top of ``dv/formal`` for the
+  buffer-manager jobs and is not affected.
+- Cell conservation is proved without a bound only on 4 cells with the owed
+  masks abstracted. With the real owed masks on 32 cells the check is
+  bounded at 12 cycles, short of the first release.
 - Supervision frames that the host sends take the highest class, like those
   the box builds, because the admission request cannot tell them apart.
 - The release flow has not been run: place and route, the routed equivalence
