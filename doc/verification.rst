@@ -460,11 +460,11 @@ induction rests on invariants stated in the harness beside the properties:
 
 The invariants that can be written on the RTL alone are also concurrent
 assertions in ``bnl_bufmgr_checker.sv`` and ``bnl_bufmgr_fifo_checker.sv``
-(``a_prefetch_room``, ``a_prefetch_cells``, ``a_audit_idle``,
-``a_audit_request``, ``a_reclaim_untainted``, ``a_reclaim_in_sweep``,
-``a_reclaim_count``, ``a_live_frames_marked``, ``a_release_room``,
-``a_release_handles`` and ``a_pointers``), beside ``a_conservation``,
-``a_free_count`` and the rules listed in the harness. The checker keeps the
+(``a_alloc_count``, ``a_prefetch_room``, ``a_prefetch_cells``,
+``a_audit_idle``, ``a_audit_request``, ``a_reclaim_untainted``,
+``a_reclaim_in_sweep``, ``a_reclaim_count``, ``a_live_frames_marked``,
+``a_release_room``, ``a_release_handles`` and ``a_pointers``), beside
+``a_conservation``, ``a_free_count`` and the rules listed in the harness. The checker keeps the
 cells of the last descriptor committed per handle, so the rules on live
 frames are checked there too (``a_live_cells_allocated``,
 ``a_release_spares_live``, ``a_reclaim_spares_live``). The rest need the

@@ -122,6 +122,12 @@ module bnl_bufmgr_checker
   assert property (@(posedge clk) disable iff (rst)
       int'(prefetched) + int'(finder_selected) <= FifoDepth);
 
+  // Every cell neither free nor prefetched is held by a writer or a frame.
+  a_alloc_count :
+  assert property (@(posedge clk) disable iff (rst) int'(alloc_cells) == $countones(
+      ~free_map & ~prefetch_map
+  ));
+
   a_prefetch_cells :
   assert property (@(posedge clk) disable iff (rst)
       !prefetch_repeated && (prefetch_map & (free_map | ~uncommitted_map)) == '0);
