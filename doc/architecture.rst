@@ -315,7 +315,15 @@ The allocator's free count includes the up to four cells waiting in its
 prefetch FIFO, and ``FREE_CELLS`` shows that count.
 
 The descriptor table's one port is shared in a fixed order: the commit write
-first, then the release, then the readers (port 0 first), and the audit last.
+first, then the write-back of a corrected descriptor, then the release, then
+the readers (port 0 first), and the audit last.
+
+A descriptor read with one flipped bit is corrected, counted and written back.
+One write-back waits at a time, and reads are held while it waits, so no read
+fetches the old word after the count. A commit write to the same handle
+cancels the write-back, a read whose handle the commit rewrote while the read
+was in flight is not written back, and reads of the handle already in flight
+are not counted again.
 
 When an owed mask empties, the release pipeline reads the descriptor and
 frees its cells. The leak audit walks the live handles, marks the handle
