@@ -3,7 +3,8 @@ module bnl_bufmgr_owed
   import bnl_pkg::*;
 #(
     parameter int EnqDepth = 4,
-    parameter int SpaceW   = 3
+    parameter int SpaceW   = 3,
+    parameter int WordW    = 32   // release backlog bitmap word
 ) (
     input  logic                                    clk,
     input  logic                                    rst,
@@ -154,6 +155,7 @@ module bnl_bufmgr_owed
   // RELEASE BACKLOG
   bnl_bufmgr_finder #(
       .Width (NumCells),
+      .WordW (WordW),
       .SpaceW(SpaceW)
   ) u_finder (
       .clk       (clk),
