@@ -2,7 +2,8 @@
 module bnl_bufmgr_cells_formal
   import bnl_pkg::*;
 #(
-    localparam int WordW         = 8,
+    localparam int WordW         = (NumCells >= 32) ? 8 : 2,
+    localparam int OwedWordW     = (NumCells >= 32) ? 32 : NumCells,
     localparam int NumWords      = NumCells / WordW,
     localparam int WordIndexW    = (NumWords > 1) ? $clog2(NumWords) : 1,
     localparam int CountW        = $clog2(WordW + 1),
@@ -202,7 +203,8 @@ module bnl_bufmgr_cells_formal
   // OWED MASKS
   bnl_bufmgr_owed #(
       .EnqDepth(EnqDepth),
-      .SpaceW  (SpaceW)
+      .SpaceW  (SpaceW),
+      .WordW   (OwedWordW)
   ) u_owed (
       .clk                (clk),
       .rst                (rst),
@@ -422,6 +424,257 @@ module bnl_bufmgr_cells_formal
     end
   end
 
+  // INDUCTION INVARIANTS
+  // As in bnl_bufmgr_audit_formal.sv, with the release backlog of the owed masks.
+  // They are left out of the 32-cell bounded check, which they slow sixfold.
+`ifdef BNL_CELLS_INDUCTION
+  localparam int FifoDepth = 4;
+  localparam int NumSlots = 2 * FifoDepth + AnswerDelay + 1;  // places a release can be in
+
+  typedef logic [1:0] slot_t;
+
+  function automatic logic [NumCells-1:0] frame_map(input cell_t [MaxCellsPerFrame-1:0] cells,
+                                                    input logic [CellsInFrameW-1:0] num_cells);
+    frame_map = '0;
+    for (int i = 0; i < MaxCellsPerFrame; i++) begin
+      if (CellsInFrameW'(i) < num_cells) frame_map[cells[i]] = 1'b1;
+    end
+  endfunction
+
+  function automatic logic frame_sound(input cell_t [MaxCellsPerFrame-1:0] cells,
+                                       input logic [CellsInFrameW-1:0] num_cells);
+    frame_sound = (num_cells != '0) && (num_cells <= CellsInFrameW'(MaxCellsPerFrame));
+    for (int i = 0; i < MaxCellsPerFrame; i++) begin
+      for (int j = i + 1; j < MaxCellsPerFrame; j++) begin
+        if (CellsInFrameW'(j) < num_cells && cells[i] == cells[j]) frame_sound = 1'b0;
+      end
+    end
+  endfunction
+
+  function automatic logic slot_held(input slot_t slot, input slot_t read_ptr,
+                                     input logic [2:0] count);
+    slot_held = {1'b0, slot_t'(slot - read_ptr)} < count;
+  endfunction
+
+  // Prefetched cells
+  logic [NumCells-1:0] prefetch_map;
+  logic                prefetch_distinct;
+  logic                prefetch_pointers;
+
+  always_comb begin
+    prefetch_map = '0;
+    prefetch_distinct = 1'b1;
+    for (int k = 0; k < FifoDepth; k++) begin
+      if (slot_held(slot_t'(k), u_alloc.u_prefetch.read_ptr, u_alloc.u_prefetch.count)) begin
+        if (prefetch_map[u_alloc.u_prefetch.entries[k]]) prefetch_distinct = 1'b0;
+        prefetch_map[u_alloc.u_prefetch.entries[k]] = 1'b1;
+      end
+    end
+    prefetch_pointers = u_alloc.u_prefetch.count <= 3'(FifoDepth) &&
+        u_alloc.u_prefetch.write_ptr == slot_t'(u_alloc.u_prefetch.read_ptr
+        + slot_t'(u_alloc.u_prefetch.count));
+  end
+
+  // Live frames
+  logic frames_sound;
+  logic frames_disjoint;
+
+  always_comb begin
+    frames_sound = 1'b1;
+    frames_disjoint = 1'b1;
+    for (int h = 0; h < NumCells; h++) begin
+      if (live_map[h]) begin
+        if (!frame_sound(stored_cells[h], stored_num_cells[h])) frames_sound = 1'b0;
+        if (stored_cells[h][0] != cell_t'(h)) frames_sound = 1'b0;
+        if (frame_map(stored_cells[h], stored_num_cells[h]) != frame_of[h]) frames_sound = 1'b0;
+        for (int g = h + 1; g < NumCells; g++) begin
+          if (live_map[g] && (frame_of[h] & frame_of[g]) != '0) frames_disjoint = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Handles on their way through the release pipeline
+  typedef struct packed {
+    cell_t handle;
+    logic bad;
+    cell_t [MaxCellsPerFrame-1:0] cells;
+    logic [CellsInFrameW-1:0] num_cells;
+  } freeing_t;  // as in bnl_bufmgr_release
+
+  freeing_t [FifoDepth-1:0] freeing;
+
+  assign freeing = u_release.u_cells.entries;
+
+  logic  [        NumSlots-1:0] slot_valid;
+  cell_t [        NumSlots-1:0] slot_handle;
+  logic                         slots_releasing;
+  logic                         slots_distinct;
+  logic                         release_copies;
+  logic  [$clog2(NumSlots)-1:0] release_in_flight;
+  logic  [$clog2(NumSlots)-1:0] audit_in_flight;
+  logic                         release_pointers;
+
+  always_comb begin
+    release_copies = 1'b1;
+    release_in_flight = '0;
+    audit_in_flight = '0;
+    for (int k = 0; k < FifoDepth; k++) begin
+      slot_valid[k] =
+          slot_held(slot_t'(k), u_release.u_handles.read_ptr, u_release.u_handles.count);
+      slot_handle[k] = u_release.u_handles.entries[k];
+      slot_valid[FifoDepth+k] =
+          slot_held(slot_t'(k), u_release.u_cells.read_ptr, u_release.u_cells.count);
+      slot_handle[FifoDepth+k] = freeing[k].handle;
+      if (slot_valid[FifoDepth+k] && !freeing[k].bad
+          && (freeing[k].cells != stored_cells[slot_handle[FifoDepth+k]]
+          || freeing[k].num_cells != stored_num_cells[slot_handle[FifoDepth+k]]))
+        release_copies = 1'b0;
+    end
+    for (int i = 0; i < AnswerDelay; i++) begin
+      slot_valid[2*FifoDepth+i]  = answer_valid[i] && !answer_audit[i];
+      slot_handle[2*FifoDepth+i] = answer_handle[i];
+      if (slot_valid[2*FifoDepth+i] && (answer_stored[i] != stored_cells[answer_handle[i]]
+          || answer_stored_num[i] != stored_num_cells[answer_handle[i]]))
+        release_copies = 1'b0;
+      release_in_flight = release_in_flight + ($clog2(NumSlots))'(slot_valid[2*FifoDepth+i]);
+      audit_in_flight   = audit_in_flight + ($clog2(NumSlots))'(answer_valid[i] && answer_audit[i]);
+    end
+    slot_valid[2*FifoDepth+AnswerDelay]  = resp_valid && resp_tag == TagW'(TagRelease);
+    slot_handle[2*FifoDepth+AnswerDelay] = resp_handle;
+    if (slot_valid[2*FifoDepth+AnswerDelay] && (resp_stored_cells != stored_cells[resp_handle]
+        || resp_stored_num != stored_num_cells[resp_handle]))
+      release_copies = 1'b0;
+    release_in_flight = release_in_flight +
+        ($clog2(NumSlots))'(slot_valid[2*FifoDepth+AnswerDelay]);
+    audit_in_flight = audit_in_flight +
+        ($clog2(NumSlots))'(resp_valid && resp_tag == TagW'(TagAudit));
+    slots_releasing = 1'b1;
+    slots_distinct = 1'b1;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (slot_valid[s] && (!releasing_map[slot_handle[s]] || u_owed.pending_map[slot_handle[s]]))
+        slots_releasing = 1'b0;
+      for (int t = s + 1; t < NumSlots; t++) begin
+        if (slot_valid[s] && slot_valid[t] && slot_handle[s] == slot_handle[t])
+          slots_distinct = 1'b0;
+      end
+    end
+    release_pointers = u_release.u_handles.count <= 3'(FifoDepth) &&
+        u_release.u_handles.write_ptr == slot_t'(u_release.u_handles.read_ptr
+        + slot_t'(u_release.u_handles.count)) &&
+        u_release.u_cells.count <= 3'(FifoDepth) &&
+        u_release.u_cells.write_ptr == slot_t'(u_release.u_cells.read_ptr
+        + slot_t'(u_release.u_cells.count));
+  end
+
+  // Audit sweep
+  // A live frame not yet marked must still have its descriptor read ahead of it,
+  // in the walk, in the request register or in flight with the cells it names.
+  localparam logic [2:0] AuditWalk = 3'd1;  // state encoding of bnl_bufmgr_audit
+  localparam logic [2:0] AuditDrain = 3'd2;
+  localparam logic [2:0] AuditReclaim = 3'd3;
+  localparam logic [2:0] AuditFinish = 3'd4;
+
+  logic [NumCells-1:0] audit_pending;
+  logic                marks_sound;
+  logic                reclaim_sound;
+  logic                audit_walking;
+  logic                audit_draining;
+  logic                audit_reclaiming;
+
+  assign audit_walking = 3'(u_audit.state) == AuditWalk;
+  assign audit_draining = 3'(u_audit.state) == AuditDrain;
+  assign audit_reclaiming = 3'(u_audit.state) == AuditReclaim;
+
+  always_comb begin
+    audit_pending = '0;
+    for (int h = 0; h < NumCells; h++) begin
+      if (audit_walking && u_audit.walk_index <= (CellW + 1)'(h)) audit_pending[h] = 1'b1;
+      if (desc_valid[TagAudit] && desc_handle[TagAudit] == cell_t'(h)) audit_pending[h] = 1'b1;
+      for (int i = 0; i < AnswerDelay; i++) begin
+        if (answer_valid[i] && answer_audit[i] && answer_handle[i] == cell_t'(h)
+            && answer_stored[i] == stored_cells[h] && answer_stored_num[i] == stored_num_cells[h])
+          audit_pending[h] = 1'b1;
+      end
+      if (resp_valid && resp_tag == TagW'(TagAudit) && resp_handle == cell_t'(h)
+          && resp_stored_cells == stored_cells[h] && resp_stored_num == stored_num_cells[h])
+        audit_pending[h] = 1'b1;
+    end
+    marks_sound = 1'b1;
+    for (int h = 0; h < NumCells; h++) begin
+      if (live_map[h] && (frame_of[h] & ~u_audit.mark_map) != '0) begin
+        if (audit_reclaiming) marks_sound = 1'b0;
+        if ((audit_walking || audit_draining) && !u_audit.tainted && !audit_pending[h])
+          marks_sound = 1'b0;
+      end
+    end
+  end
+
+  // Found orphans stay orphans until they are freed, one word per stage.
+  logic [NumCells-1:0] r1_map;
+  logic [WordIndexW:0] sweep_word;
+
+  assign sweep_word = u_audit.sweep_word;
+
+  always_comb begin
+    r1_map = '0;
+    if (u_audit.r1_valid) r1_map[u_audit.r1_word*WordW+:WordW] = u_audit.r1_bits;
+    reclaim_sound = ((r1_map | reclaim_map) & ~(held_done & ~live_cells)) == '0
+        && reclaim_count == CountW'($countones(reclaim_bits)) &&
+        (!reclaim_valid || reclaim_bits != '0) && sweep_word <= (WordIndexW + 1)'(NumWords);
+    if (!audit_reclaiming) begin
+      if (u_audit.r1_valid || reclaim_valid) reclaim_sound = 1'b0;
+    end else if (sweep_word != (WordIndexW + 1)'(NumWords)) begin
+      if (u_audit.r1_valid != (sweep_word != '0)) reclaim_sound = 1'b0;
+      if (u_audit.r1_valid && (WordIndexW + 1)'(u_audit.r1_word) != sweep_word - 1'b1)
+        reclaim_sound = 1'b0;
+      if (reclaim_valid && (sweep_word < 2 || (WordIndexW + 1)'(reclaim_word) != sweep_word - 2))
+        reclaim_sound = 1'b0;
+    end else begin
+      if (u_audit.drain_count > 2) reclaim_sound = 1'b0;
+      if (u_audit.r1_valid && (u_audit.drain_count != 0
+          || (WordIndexW + 1)'(u_audit.r1_word) != sweep_word - 1'b1))
+        reclaim_sound = 1'b0;
+      if (reclaim_valid && (u_audit.drain_count == 2
+          || (WordIndexW + 1)'(reclaim_word)
+          != sweep_word - 2 + (WordIndexW + 1)'(u_audit.drain_count)))
+        reclaim_sound = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst && !first_cycle) begin
+      i_prefetch_pointers : assert (prefetch_pointers);
+      i_prefetch_distinct : assert (prefetch_distinct);
+      i_prefetch_room :
+      assert (u_alloc.u_prefetch.count + 3'(u_alloc.u_finder.select_valid) <= 3'(FifoDepth));
+      i_cells_accounted : assert ((free_map | prefetch_map | held_open | held_done) == '1);
+      i_prefetch_apart : assert ((prefetch_map & (free_map | held_open | held_done)) == '0);
+      i_open_apart : assert ((held_open & held_done) == '0);
+      i_uncommitted : assert (uncommitted_map == (prefetch_map | held_open));
+      i_frames_sound : assert (frames_sound);
+      i_frames_disjoint : assert (frames_disjoint);
+      i_release_room :
+      assert (u_release.u_handles.count + 3'(u_owed.u_finder.select_valid) <= 3'(FifoDepth));
+      i_release_pointers : assert (release_pointers);
+      i_release_in_flight : assert (u_release.outstanding == 3'(release_in_flight));
+      i_release_answer_room :
+      assert ({1'b0, u_release.outstanding} + {1'b0, u_release.u_cells.count} <= 4'(FifoDepth));
+      i_release_slots : assert (slots_releasing && slots_distinct);
+      i_release_copies : assert (release_copies);
+      i_answer_tag : assert (resp_tag == TagW'(TagRelease) || resp_tag == TagW'(TagAudit));
+      i_audit_state : assert (3'(u_audit.state) <= AuditFinish);
+      i_audit_in_flight : assert (u_audit.outstanding == 3'(audit_in_flight));
+      i_audit_idle : assert (audit_walking || audit_draining || u_audit.outstanding == '0);
+      i_audit_request : assert (audit_walking || !desc_valid[TagAudit]);
+      i_walk_index : assert (u_audit.walk_index <= (CellW + 1)'(NumCells));
+      i_reclaim_clean : assert (!audit_reclaiming || !u_audit.tainted);
+      i_marks : assert (marks_sound);
+      i_reclaim : assert (reclaim_sound);
+    end
+  end
+`endif
+
   // PROPERTIES
   // The buffer manager checker states the same rules for simulation: a_conservation,
   // a_free_count, a_pick_free_cell and a_no_double_free for the counts and the free map,
@@ -455,6 +708,10 @@ module bnl_bufmgr_cells_formal
       c_release : cover (release_done && release_map != '0);
       c_recovery_with_live_handles : cover (recover_ack != '0 && live_map != '0);
       c_two_frames_live : cover ($countones(live_map) >= 2);
+`ifdef BNL_CELLS_INDUCTION
+      c_orphan_reclaimed : cover (reclaim_valid && reclaim_bits != '0);
+      c_sweep_finished : cover (3'(u_audit.state) == AuditFinish && live_map != '0);
+`endif
     end
   end
 
