@@ -25,9 +25,9 @@ their results are those of the regression, not of this table. A part marked
      - high
      - An uncommitted-cell bitmap covers the prefetch FIFO, line writers,
        records in flight and the release pipeline, and the audit marks it.
-     - ``bufmgr_audit_light``, ``bufmgr_audit_heavy``, and the formal job
-       ``bnl_bufmgr_audit.sby`` (no reclaim of an uncommitted or live cell,
-       proved without a bound on 4 cells with the owed masks abstracted).
+     - ``bufmgr_audit_light``, ``bufmgr_audit_heavy``, and the formal jobs
+       ``bnl_bufmgr_audit.sby`` and ``bnl_bufmgr_cells.sby`` (no reclaim of
+       an uncommitted or live cell, proved without a bound on 4 cells).
        ``top_ecc_descriptor_single`` runs the audit back to back through a
        whole top-level test under traffic on every port and a descriptor
        error, and requires every frame intact and nothing reclaimed. It does

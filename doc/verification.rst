@@ -422,24 +422,28 @@ checkers.
        same depth.
    * - ``dv/formal/bnl_bufmgr_audit.sby``
      - Cell conservation on 4 cells (1 KiB, the smallest buffer size a build
-       takes, in two bitmap words of two)
-       with allocation, release and the leak audit. Free plus allocated cells
-       equal the total, both counts match the cells held, no free cell is
-       held, and neither a release nor an audit reclaim frees an uncommitted
-       or live cell. Unbounded, by induction over two steps. The cover task
-       reaches a release at step 13, a finished sweep at step 14 and an
-       orphan reclaimed beside a release at step 19.
+       takes, in two bitmap words of two) with allocation, release and the
+       leak audit, the owed masks abstracted to one bit per handle that can
+       empty at any time while the release queue has room. Free plus
+       allocated cells equal the total, both counts match the cells held, no
+       free cell is held, and neither a release nor an audit reclaim frees an
+       uncommitted or live cell. Unbounded, by induction over two steps. The
+       cover task reaches a release at step 13, a finished sweep at step 14
+       and an orphan reclaimed beside a release at step 19.
    * - ``dv/formal/bnl_bufmgr_cells.sby``
-     - The same cell properties on 32 cells (8 KiB) with the real owed
-       masks and their recoveries, and the rules that tie the owed masks to
-       the 4-cell proof. Bounded at 12 cycles, which covers pops, drops,
-       commits, clears and recoveries but not a release (cover step 15).
+     - The same properties with the real owed masks, their clears and
+       next-pointer recoveries, and the rules that tie the owed masks to the
+       abstraction above. On 4 cells they are proved without a bound by the
+       same induction (``prove``), and ``prove_cover`` reaches a finished
+       sweep at step 14, a release at step 15 and a reclaimed orphan at step
+       21. On 32 cells (8 KiB) they are bounded at 12 cycles (``bmc``),
+       which covers pops, drops, commits, clears and recoveries but not a
+       release (cover step 15).
 
-The 4-cell proof abstracts the owed masks to one bit per handle, any of
-which can empty at any time while the release queue has room, and it
-reduces the descriptor table to the last descriptor written per handle with
-the real read latency, any answer of which may come back unreadable. The
-induction rests on invariants stated in the harness beside the properties:
+Both harnesses reduce the descriptor table to the last descriptor written
+per handle with the real read latency, and any answer may come back
+unreadable. The inductions rest on invariants stated in the harnesses beside
+the properties:
 
 - every cell is in exactly one of the free bitmap, the prefetch FIFO, a
   writer's open frame or a committed frame, and the uncommitted bitmap is
@@ -456,7 +460,10 @@ induction rests on invariants stated in the harness beside the properties:
   sweep is tainted; while it reclaims, every live frame is marked and no
   read is out;
 - the words in the reclaim pipeline follow the sweep one stage apart, and
-  the cells found in them are committed cells of no live frame.
+  the cells found in them are committed cells of no live frame;
+- with the real owed masks, no owed handle is releasing, the release
+  backlog holds only releasing handles, and a handle in the release pipeline
+  is no longer in the backlog.
 
 The invariants that can be written on the RTL alone are also concurrent
 assertions in ``bnl_bufmgr_checker.sv`` and ``bnl_bufmgr_fifo_checker.sv``
@@ -464,9 +471,9 @@ assertions in ``bnl_bufmgr_checker.sv`` and ``bnl_bufmgr_fifo_checker.sv``
 ``a_audit_idle``, ``a_audit_request``, ``a_reclaim_untainted``,
 ``a_reclaim_in_sweep``, ``a_reclaim_count``, ``a_live_frames_marked``,
 ``a_release_room``, ``a_release_handles`` and ``a_pointers``), beside
-``a_conservation``, ``a_free_count`` and the rules listed in the harness. The checker keeps the
-cells of the last descriptor committed per handle, so the rules on live
-frames are checked there too (``a_live_cells_allocated``,
+``a_conservation``, ``a_free_count`` and the rules listed in the harness.
+The checker keeps the cells of the last descriptor committed per handle, so
+the rules on live frames are checked there too (``a_live_cells_allocated``,
 ``a_release_spares_live``, ``a_reclaim_spares_live``). The rest need the
 harness's record of which cells a writer holds.
 
@@ -481,29 +488,40 @@ harness's record of which cells a writer holds.
    * - ``bnl_bufmgr_audit.sby`` ``prove``
      - ``smtbmc yices``
      - induction, 2
-     - 57 s
+     - 36 s
    * - ``bnl_bufmgr_audit.sby`` ``cover``
      - ``smtbmc yices``
      - 20
-     - 6 s
+     - 4 s
+   * - ``bnl_bufmgr_cells.sby`` ``prove``
+     - ``smtbmc yices``
+     - induction, 2
+     - 38 s
+   * - ``bnl_bufmgr_cells.sby`` ``prove_cover``
+     - ``smtbmc yices``
+     - 24
+     - 7 s
    * - ``bnl_bufmgr_cells.sby`` ``bmc``
      - ``abc bmc3``
      - 12
-     - 53 s
+     - 26 s
    * - ``bnl_bufmgr_cells.sby`` ``cover``
      - ``smtbmc yices``
      - 16
-     - 14 s
+     - 10 s
 
 The times are the wall-clock times sby reported in one run of
-``make formal-ci`` (2 minutes 33 seconds in all, with the table job) on an
-8-core machine shared with other work, where the two tasks of a job run side
-by side. Each buffer-manager job has a time-out of 600 s. sby ends with a
+``make formal-ci`` (1 minute 51 seconds in all, with the table job) on an
+8-core machine shared with other work, where the tasks of a job run side by
+side. Each buffer-manager job has a time-out of 600 s. sby ends with a
 non-zero status on a failed, undecided or timed-out task, and
 ``make formal-ci`` also requires the status file of every buffer-manager task
-to read PASS. An induction with the same
-invariants on the 32-cell job did not finish within 12 minutes with yices or
-10 minutes with bitwuzla, so that job stays bounded.
+to read PASS.
+
+The induction on 32 cells did not finish within 12 minutes with yices or 10
+minutes with bitwuzla, and the bounded check reaches 14 cycles only after
+four minutes, so the 32-cell tasks stay at 12 cycles and leave the
+invariants out.
 
 No job yet proves that a handle is released once after its last owed bit
 clears, or that the crossing FIFOs lose, duplicate and reorder nothing. The
@@ -601,9 +619,8 @@ The open issues of the regression are listed below.
   the jobs' work folders, so the target fails in a tree where a job has run
   before. ``make formal-ci`` searches only the top of ``dv/formal`` for the
   buffer-manager jobs and is not affected.
-- Cell conservation is proved without a bound only on 4 cells with the owed
-  masks abstracted. With the real owed masks on 32 cells the check is
-  bounded at 12 cycles, short of the first release.
+- Cell conservation is proved without a bound only on 4 cells. On 32 cells
+  the check is bounded at 12 cycles, short of the first release.
 - Supervision frames that the host sends take the highest class, like those
   the box builds, because the admission request cannot tell them apart.
 - The release flow has not been run: place and route, the routed equivalence
