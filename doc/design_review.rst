@@ -225,9 +225,11 @@ their results are those of the regression, not of this table. A part marked
        pending. A commit write to the same handle cancels the write-back,
        and a read that saw its handle rewritten after it was granted is not
        written back. Reads of the handle already in flight are not counted
-       again. The bound checker requires each write-back to carry the
-       descriptor last committed for its handle and no handle to count
-       again once written back.
+       again. A release or a sweep that reads the handle around the
+       write-back gets the same descriptor either way, corrected on the way
+       or already clean, so only the commit can race it. The bound checker
+       requires each write-back to carry the descriptor last committed for
+       its handle and no handle to count again once written back.
      - ``bufmgr_descriptor_ecc``, ``bufmgr_descriptor_single`` and
        ``top_ecc_descriptor_single`` (one count per flipped bit, not one per
        read). No test is known to reach the race with a commit write, which
