@@ -27,11 +27,14 @@ tests were written from the interface note.
      - high
      - An uncommitted-cell bitmap covers the prefetch FIFO, line writers,
        records in flight and the release pipeline, and the audit marks it.
-     - ``bufmgr_audit_light``, ``bufmgr_audit_heavy``, and the formal job
-       ``bnl_bufmgr_audit.sby`` (no reclaim of an uncommitted or live cell,
-       bounded at 20 cycles on 4 cells). ``top_ecc_descriptor`` covers in
-       part, with the audit running every 20,000 cycles under traffic. A
-       top-level test with the audit running throughout: not yet written.
+     - ``bufmgr_audit_light``, ``bufmgr_audit_heavy``, and the formal jobs
+       ``bnl_bufmgr_audit.sby`` and ``bnl_bufmgr_cells.sby`` (no reclaim of
+       an uncommitted or live cell, proved without a bound on 4 cells).
+       ``top_ecc_descriptor_single`` runs the audit back to back through a
+       whole top-level test under traffic on every port and a descriptor
+       error, and requires every frame intact and nothing reclaimed. It does
+       not force a sweep into the exact cycles of a pick, a drop or a
+       commit, which the proof and the unit tests cover.
    * - DR-2
      - A DAN restarts its sequence from 30,000 to 0. Both copies are out of
        window, the highest stays, and every frame is delivered twice for
@@ -211,49 +214,6 @@ tests were written from the interface note.
      - ``cdc_fifo_fast_write``, ``cdc_fifo_fast_read``,
        ``cdc_fifo_near_equal``, ``cdc_fifo_core_pair`` and their four
        ``cdc_fifo_jitter_*`` forms
-   * - DR-23
-     - LAN A receives local fault while it sends a 1,502-byte frame. The
-       interface note said only that the frame ends "at that point" with a
-       stomped FCS, so neither where the cut falls, nor what follows the
-       FCS, nor whether the rest is sent again when the link returns could
-       be checked at the pins.
-     - medium
-     - The interface note gives the bytes on the wire: the leading bytes
-       unchanged, the inverted CRC of those bytes, a terminate at most 16
-       port cycles after the fourth fault sequence, then remote fault. The
-       rest is dropped, and the queue is flushed.
-     - ``top_egress_link_drop``, ``top_egress_remote_fault``
-   * - DR-24
-     - The interlink sends 64-byte frames at line rate in PCP 0, 3 and 6,
-       so each LAN gets 90 byte times of work for every 84 that arrive. At
-       the reset scheduling only the top class is strict, and three loaded
-       classes with weight 1 get a third of the LAN each. Classes 3 and 6
-       are each offered 36% of it, so their queues grow and are refused at
-       their thresholds, and drops do not fall in the lowest class alone.
-       With the reset boundary, ``top_oversubscribed`` saw class 3 and 6
-       frames wait 206 frame times.
-     - medium
-     - The interface note states when an oversubscribed LAN drops from its
-       lowest loaded class alone: every loaded class above it strict, or
-       given a round-robin share that covers its load.
-     - ``top_oversubscribed``, with every LAN class strict
-   * - DR-25
-     - Only the table and buffer testbenches ran outside the default sizes,
-       so no test saw the whole box with a small drop table. With 1,024
-       drop entries, LAN A 2,048 frames ahead and both LANs then sending at
-       line rate, the second deliveries of evicted entries took the
-       interlink past its line rate, and 870 copies were refused by the
-       interlink's class 0. The top-level model had counted them as
-       discarded duplicates, so its counter check failed although the box
-       kept every rule.
-     - low
-     - The top-level tests run on the min and max builds as well, each
-       build picked by the name of its test folder. The testbench and the
-       model take the sizes from the build's package. The model checks the
-       discards counted plus the second deliveries against the copies it
-       discards, and the skew test stops LAN A before LAN B sends.
-     - ``top_min_*`` and ``top_max_*`` (``dv/top_min``, ``dv/top_max``),
-       among them ``top_min_skew_evict`` and ``top_min_oversubscribed``
    * - DR-20
      - A record waits in the set interlock on an older write to its node
        set, and its own inputs stay unchanged while that write leaves the
@@ -302,6 +262,71 @@ tests were written from the interface note.
        truncated, a frame that started inside the fault window counted as
        disabled, and every frame the failed LAN did not send counted.
      - ``top_lan_b_fail_live``, ``top_lan_a_fail_live``, ``top_lan_b_dead``
+   * - DR-23
+     - LAN A receives local fault while it sends a 1,502-byte frame. The
+       interface note said only that the frame ends "at that point" with a
+       stomped FCS, so neither where the cut falls, nor what follows the
+       FCS, nor whether the rest is sent again when the link returns could
+       be checked at the pins.
+     - medium
+     - The interface note gives the bytes on the wire: the leading bytes
+       unchanged, the inverted CRC of those bytes, a terminate at most 16
+       port cycles after the fourth fault sequence, then remote fault. The
+       rest is dropped, and the queue is flushed.
+     - ``top_egress_link_drop``, ``top_egress_remote_fault``
+   * - DR-24
+     - The interlink sends 64-byte frames at line rate in PCP 0, 3 and 6,
+       so each LAN gets 90 byte times of work for every 84 that arrive. At
+       the reset scheduling only the top class is strict, and three loaded
+       classes with weight 1 get a third of the LAN each. Classes 3 and 6
+       are each offered 36% of it, so their queues grow and are refused at
+       their thresholds, and drops do not fall in the lowest class alone.
+       With the reset boundary, ``top_oversubscribed`` saw class 3 and 6
+       frames wait 206 frame times.
+     - medium
+     - The interface note states when an oversubscribed LAN drops from its
+       lowest loaded class alone: every loaded class above it strict, or
+       given a round-robin share that covers its load.
+     - ``top_oversubscribed``, with every LAN class strict
+   * - DR-25
+     - Only the table and buffer testbenches ran outside the default sizes,
+       so no test saw the whole box with a small drop table. With 1,024
+       drop entries, LAN A 2,048 frames ahead and both LANs then sending at
+       line rate, the second deliveries of evicted entries took the
+       interlink past its line rate, and 870 copies were refused by the
+       interlink's class 0. The top-level model had counted them as
+       discarded duplicates, so its counter check failed although the box
+       kept every rule.
+     - low
+     - The top-level tests run on the min and max builds as well, each
+       build picked by the name of its test folder. The testbench and the
+       model take the sizes from the build's package. The model checks the
+       discards counted plus the second deliveries against the copies it
+       discards, and the skew test stops LAN A before LAN B sends.
+     - ``top_min_*`` and ``top_max_*`` (``dv/top_min``, ``dv/top_max``),
+       among them ``top_min_skew_evict`` and ``top_min_oversubscribed``
+   * - DR-26
+     - A descriptor with one flipped bit is corrected on each read but never
+       repaired, so it is counted by every reader, the release and every
+       sweep, and a second flip in the same word makes it uncorrectable. A
+       plain write-back would race the commit: a read in flight returns the
+       old frame's descriptor after its handle was released and committed
+       again, and writing it back would bring the old frame back.
+     - medium
+     - A corrected descriptor is written back through the table's port after
+       the commit write and ahead of the reads, which wait while it is
+       pending. A commit write to the same handle cancels the write-back,
+       and a read that saw its handle rewritten after it was granted is not
+       written back. Reads of the handle already in flight are not counted
+       again. A release or a sweep that reads the handle around the
+       write-back gets the same descriptor either way, corrected on the way
+       or already clean, so only the commit can race it. The bound checker
+       requires each write-back to carry the descriptor last committed for
+       its handle and no handle to count again once written back.
+     - ``bufmgr_descriptor_ecc``, ``bufmgr_descriptor_single`` and
+       ``top_ecc_descriptor_single`` (one count per flipped bit, not one per
+       read). No test is known to reach the race with a commit write, which
+       the assertions would catch in any run that does.
    * - DR-28
      - ``top_seq_wrap_twice`` left out 5% of the LAN B copies, so LAN B ran
        ahead of LAN A by up to 7,000 frames, and the interlink was offered
