@@ -1343,6 +1343,7 @@ module bnl_tb;
   `include "bnl_tb_control.svh"
   `include "bnl_tb_egress.svh"
   `include "bnl_tb_traffic.svh"
+  `include "bnl_tb_gaps.svh"
 
   task automatic run_test(string name);
     case (name)
@@ -1396,6 +1397,12 @@ module bnl_tb;
       "top_worst_rate": test_worst_rate();
       "top_lan_b_fail_live": test_lan_fail_live(1);
       "top_lan_a_fail_live": test_lan_fail_live(0);
+      "top_port_disable_lan": test_port_disable_lan();
+      "top_both_out_of_window": test_both_out_of_window();
+      "top_supervision_learning": test_supervision_learning();
+      "top_seq_core_reset": test_seq_core_reset();
+      "top_commit_traffic": test_commit_traffic();
+      "top_audit_traffic": test_audit_traffic();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

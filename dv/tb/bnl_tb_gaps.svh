@@ -1,0 +1,720 @@
+// Port disable, resynchronization, learning, counter store, commit and audit
+// tests of the top-level testbench.
+// Register reads return whole words, of which a test checks some fields.
+/* verilator lint_off UNUSEDSIGNAL */
+
+// SHARED STEPS
+task automatic set_port_enable(logic [3:0] mask);
+  reg_write(RegPortEnable, 32'(mask));
+  commit();
+endtask
+
+// A pair whose LAN A copy the box must drop at its MAC, so the model sees
+// only the LAN B copy.
+function automatic void push_pair_a_dropped(int node, int wire_len);
+  byte_q_t stored;
+  xgmii_item item;
+  logic [15:0] seq;
+  seq = next_seq.exists(node) ? next_seq[node] : 16'd0;
+  next_seq[node] = seq + 16'd1;
+  stored = new_frame(dan_mac(node), wire_len - FcsBytes - Trailer);
+  item = new_item(with_fcs(add_trailer(stored, seq, 4'hA)));
+  item.unmodelled = 1;
+  push_port(0, item);
+  push_port(1, new_item(with_fcs(add_trailer(stored, seq, 4'hB))));
+endfunction
+
+// Sequence numbers on the LANs of one source's frames, in the order given.
+function automatic void lan_numbers(mac_t source, output logic [15:0] numbers[$]);
+  numbers.delete();
+  if (!model.source_order.exists(source)) return;
+  for (int i = 0; i < model.source_order[source].size(); i++) begin
+    logic [63:0] digest_value;
+    digest_value = model.source_order[source][i];
+    if (model.lan_seq[0].exists(digest_value)) numbers.push_back(model.lan_seq[0][digest_value]);
+    else if (model.lan_seq[1].exists(digest_value))
+      numbers.push_back(model.lan_seq[1][digest_value]);
+  end
+endfunction
+
+// A supervision frame as a DAN sends it, without trailer or FCS.
+function automatic byte_q_t new_supervision(mac_t source, mac_t named, logic [7:0] tlv_type,
+                                            logic [15:0] sup_number);
+  byte_q_t frame;
+  mac_t destination;
+  destination = {SupPrefix, 8'h00};
+  for (int i = 5; i >= 0; i--) frame.push_back(destination[8*i+:8]);
+  for (int i = 5; i >= 0; i--) frame.push_back(source[8*i+:8]);
+  frame.push_back(Suffix[15:8]);
+  frame.push_back(Suffix[7:0]);
+  frame.push_back(8'h00);
+  frame.push_back(8'h01);
+  frame.push_back(sup_number[15:8]);
+  frame.push_back(sup_number[7:0]);
+  frame.push_back(tlv_type);
+  frame.push_back(8'd6);
+  for (int i = 5; i >= 0; i--) frame.push_back(named[8*i+:8]);
+  frame.push_back(8'd0);
+  frame.push_back(8'd0);
+  return pad60(frame);
+endfunction
+
+task automatic node_entry(mac_t source, output bit found, output logic [127:0] entry);
+  bit error;
+  table_access(TABLE_NODE, TABLE_OP_SEARCH, 0, {80'd0, source}, found, error, entry);
+  if (error) tb_fail($sformatf("node search for %h met an uncorrectable entry", source));
+endtask
+
+task automatic proxy_entry(mac_t source, output bit found, output int index,
+                           output logic [127:0] entry);
+  bit error;
+  logic [31:0] value;
+  table_access(TABLE_PROXY, TABLE_OP_SEARCH, 0, {80'd0, source}, found, error, entry);
+  if (error) tb_fail($sformatf("proxy search for %h met an uncorrectable entry", source));
+  reg_read(RegTableIndex, value);
+  index = int'(value[15:0]);
+endtask
+
+// PORT DISABLED WHILE IT SENDS
+// Long host frames for LAN A alone build a queue there, and software
+// disables LAN A in the middle of one of them. That frame must finish with a
+// good FCS and the rest of the queue must be flushed. Frames that reach LAN
+// A while it is disabled are dropped at its MAC, and interlink frames given
+// meanwhile are refused by LAN A alone. LAN B and the interlink must lose
+// nothing, and LAN A must carry traffic both ways once enabled again.
+task automatic test_port_disable_lan();
+  localparam int Queued = 12;
+  localparam int QueuedWireLen = 1500;  // with FCS, before the trailer
+  localparam int SentBytes = 400;  // bytes of the frame on the wire at the disable
+  localparam int ArrivingOnA = 15;
+  localparam int GivenWhileDisabled = 20;
+  longint unsigned flushed_before[2];
+  longint unsigned flushed_after[2];
+  longint unsigned stomped_before[2];
+  longint unsigned stomped_after[2];
+  longint unsigned disabled_before;
+  longint unsigned disabled_after;
+  longint unsigned refused_before;
+  longint unsigned refused_after;
+  longint seen_before;
+  int sent_before;
+  int bad_before[2];
+  int sent_whole;  // frames finished before the one on the wire
+  int sent_a;
+  int baseline;
+  int log_start;
+  logic [31:0] status;
+
+  step("traffic before the disable");
+  for (int i = 0; i < 20; i++) begin
+    push_interlink(200, random_length(64, 1522));
+    void'(push_pair(200, random_length(64, 1528)));
+  end
+  drain();
+  read_cells(baseline);
+  clear_irqs();
+  for (int p = 0; p < 2; p++) begin
+    read_port_mib(p, MIB_FLUSHED, flushed_before[p]);
+    read_port_mib(p, MIB_TX_STOMPED, stomped_before[p]);
+    bad_before[p] = model.bad_out[p];
+  end
+  read_port_mib(0, MIB_RX_DISABLED, disabled_before);
+  read_mib(port_counter(0, int'(MIB_ADMIT_DROP_CLASS0)), refused_before);
+  sent_before = model.frames_out[0];
+  seen_before = lan_a_out.frames_seen;
+  lan_a_out.bad_items.delete();
+  log_start = lan_a_out.log.size();
+  lan_a_out.keep_log = 1;
+
+  step("LAN A backlog of long frames");
+  model.tolerant_port[0] = 1;
+  host_in.gap_percent = 0;
+  for (int i = 0; i < Queued; i++)
+    push_host(new_frame(san_mac(201), QueuedWireLen - FcsBytes), 4'b0001);
+  for (int i = 0; i < 60; i++) void'(push_pair(202, random_length(64, 400), 0, 0, 1));
+  while (!host_in.idle()) @(posedge clk_core);
+  #(1000.0);
+  sent_whole = int'(lan_a_out.frames_seen - seen_before) + 1;
+  while (!(lan_a_out.frames_seen == seen_before + sent_whole &&
+           lan_a_out.bytes_in_frame() >= SentBytes)) begin
+    @(posedge lan_a_clk);
+  end
+  host_in.gap_percent = 20;
+  if (sent_whole + 2 > Queued) begin
+    tb_fail($sformatf("LAN A sent %0d frames before the disable", sent_whole));
+  end
+
+  step("LAN A disabled");
+  set_port_enable(4'b1110);
+  $display("BNL_INFO LAN A disabled with %0d bytes of frame %0d on the wire",
+           lan_a_out.bytes_in_frame(), sent_whole);
+  port_cycles(30);
+  reg_read(RegLanStatus, status);
+  if (status[8]) tb_fail($sformatf("LAN A usable while disabled, LAN status %h", status));
+
+  step("frames while LAN A is disabled");
+  for (int i = 0; i < ArrivingOnA; i++) push_pair_a_dropped(203, random_length(64, 600));
+  model.count(model.port_mib(0, MIB_RX_DISABLED), longint'(ArrivingOnA));
+  for (int i = 0; i < GivenWhileDisabled; i++) push_interlink(204, random_length(64, 1522));
+  drain();
+  lan_a_out.keep_log = 0;
+
+  step("frame on the wire and the flush");
+  for (int p = 0; p < 2; p++) begin
+    read_port_mib(p, MIB_FLUSHED, flushed_after[p]);
+    read_port_mib(p, MIB_TX_STOMPED, stomped_after[p]);
+  end
+  read_port_mib(0, MIB_RX_DISABLED, disabled_after);
+  read_mib(port_counter(0, int'(MIB_ADMIT_DROP_CLASS0)), refused_after);
+  sent_a = model.frames_out[0] - sent_before;
+  $display("BNL_INFO LAN A sent %0d of %0d whole, flushed %0d, refused %0d, dropped %0d at its MAC",
+           sent_a, Queued, flushed_after[0] - flushed_before[0], refused_after - refused_before,
+           disabled_after - disabled_before);
+  if (model.bad_out[0] != bad_before[0] || lan_a_out.bad_items.size() != 0) begin
+    tb_fail("LAN A sent a bad frame after it was disabled");
+  end
+  if (lan_a_out.log.size() < log_start + sent_whole + 1) begin
+    tb_fail("the frame on the wire at the disable never ended");
+  end else begin
+    xgmii_item last;
+    last = lan_a_out.log[log_start+sent_whole];
+    if (!last.fcs_ok || last.code_error || last.data.size() != QueuedWireLen + Trailer) begin
+      tb_fail($sformatf(
+              "frame on the wire at the disable ended with %0d bytes, fcs %0d, code error %0d",
+              last.data.size(),
+              last.fcs_ok,
+              last.code_error
+              ));
+    end
+  end
+  if (sent_a != sent_whole + 1) begin
+    tb_fail($sformatf(
+            "LAN A sent %0d frames whole, %0d expected (the one on the wire at the disable)",
+            sent_a,
+            sent_whole + 1
+            ));
+  end
+  if (flushed_after[0] - flushed_before[0] != longint'(Queued - sent_whole - 1)) begin
+    tb_fail($sformatf(
+            "LAN A MIB_FLUSHED rose by %0d, %0d frames were queued behind the one on the wire",
+            flushed_after[0] - flushed_before[0],
+            Queued - sent_whole - 1
+            ));
+  end
+  if (stomped_after[0] != stomped_before[0]) tb_fail("LAN A stomped a frame on disable");
+  if (flushed_after[1] != flushed_before[1] || stomped_after[1] != stomped_before[1]) begin
+    tb_fail("LAN B flushed or stomped a frame");
+  end
+  if (disabled_after - disabled_before != longint'(ArrivingOnA)) begin
+    tb_fail($sformatf(
+            "LAN A MIB_RX_DISABLED rose by %0d, %0d frames arrived",
+            disabled_after - disabled_before,
+            ArrivingOnA
+            ));
+  end
+  if (refused_after - refused_before != longint'(GivenWhileDisabled)) begin
+    tb_fail($sformatf(
+            "LAN A refused %0d of the %0d interlink frames given while disabled",
+            refused_after - refused_before,
+            GivenWhileDisabled
+            ));
+  end
+  expect_irq(IRQ_LINK_CHANGE, 1, "port disable");
+  wait_cells_back(baseline, "port disable");
+
+  step("LAN A enabled again");
+  set_port_enable(4'b1111);
+  wait_usable(4'hF);
+  port_cycles(20);
+  model.tolerant_port[0] = 0;
+  for (int i = 0; i < 20; i++) begin
+    push_interlink(205, random_length(64, 1522));
+    push_host(new_frame(san_mac(206), random_length(60, 1400)), 4'b0001);
+    void'(push_pair(207, random_length(64, 1528)));
+  end
+  for (int i = 0; i < 10; i++) void'(push_pair(208, random_length(64, 600), 0, 1, 0));
+endtask
+
+// BOTH LANS OUT OF WINDOW WITH A RUN OPEN
+// One DAN restarts its numbering several times, far outside a window of
+// 512, with one LAN a few frames ahead of the other. The leading LAN opens a
+// resynchronization run, and the copies of the trailing LAN arrive out of
+// window while that run is open and open their own. A stray frame on one
+// LAN and a restart across the wrap are among the rounds. Every unique frame
+// must reach the interlink once, and the model's out-of-window count must
+// match. The trailing LAN is always at least two frames behind, so the box
+// and the model see the copies in the same order.
+task automatic restart_round(int node, logic [15:0] first, int pairs, int leading, int lead,
+                             int stray = -1);
+  longint start;
+  next_seq[node] = first;
+  if (leading == 0) lan_b_in.paused = 1;
+  else lan_a_in.paused = 1;
+  start = leading == 0 ? lan_a_in.frames_sent : lan_b_in.frames_sent;
+  for (int i = 0; i < pairs; i++) void'(push_pair(node, random_length(64, 160)));
+  if (stray >= 0) begin
+    byte_q_t stored;
+    stored = new_frame(dan_mac(node), 64 - FcsBytes - Trailer);
+    if (leading == 0) begin
+      lan_b_in.pending.push_front(new_item(with_fcs(add_trailer(stored, 16'(stray), 4'hB))));
+    end else begin
+      lan_a_in.pending.push_front(new_item(with_fcs(add_trailer(stored, 16'(stray), 4'hA))));
+    end
+  end
+  wait_sent(leading, start + longint'(lead));
+  lan_a_in.paused = 0;
+  lan_b_in.paused = 0;
+  drain();
+endtask
+
+task automatic test_both_out_of_window();
+  localparam int Window = 512;
+  localparam int Node = 210;
+  longint unsigned out_of_window;
+
+  reg_write(RegSeqWindow, 32'(Window));
+  commit();
+  model.seq_window = Window;
+
+  step("in window");
+  restart_round(Node, 16'd1000, 30, 0, 2);
+
+  step("restart ahead, LAN A leads");
+  restart_round(Node, 16'd40000, 12, 0, 2);
+
+  step("restart behind, LAN B leads");
+  restart_round(Node, 16'd10000, 12, 1, 3);
+
+  step("restart with a stray frame on the trailing LAN");
+  restart_round(Node, 16'd60000, 12, 0, 2, 25000);
+
+  step("restart across the wrap");
+  restart_round(Node, 16'd65530, 20, 0, 3);
+
+  step("restart with runs on both LANs, LAN B leads");
+  restart_round(Node, 16'd2000, 3, 1, 2);
+  restart_round(Node, 16'd30000, 12, 1, 2);
+
+  step("restart with a loss on each LAN");
+  next_seq[Node]  = 16'd50000;
+  lan_b_in.paused = 1;
+  for (int i = 0; i < 12; i++) begin
+    void'(push_pair(Node, random_length(64, 160)));
+    if (i == 1) lan_a_in.pending[$].lost = 1;
+    if (i == 2) lan_b_in.pending[$].lost = 1;
+  end
+  wait_sent(0, lan_a_in.frames_sent + 3);
+  lan_b_in.paused = 0;
+  drain();
+
+  step("in window again");
+  restart_round(Node, next_seq[Node], 20, 1, 2);
+
+  // the node's highest number and wrap count as the model has them
+  begin
+    bit found;
+    logic [127:0] entry;
+    node_entry(dan_mac(Node), found, entry);
+    if (!found || entry[71:48] != {model.nodes[dan_mac(
+            Node
+        )].wrap, model.nodes[dan_mac(
+            Node
+        )].highest}) begin
+      tb_fail($sformatf(
+              "node entry %h, model highest %0d wrap %0d",
+              entry,
+              model.nodes[dan_mac(
+                  Node
+              )].highest,
+              model.nodes[dan_mac(
+                  Node
+              )].wrap
+              ));
+    end
+  end
+
+  read_box(MIB_OUT_OF_WINDOW, out_of_window);
+  $display("BNL_INFO %0d frames out of window, model %0d", out_of_window, model.out_of_window);
+  if (model.out_of_window < 20) tb_fail("too few out-of-window frames for the test to mean much");
+endtask
+
+// NODE LEARNING FROM SUPERVISION FRAMES AND PROXY ENTRY AGEING
+// Supervision frames received on the LANs must make their TLV1 node a DAN in
+// the node table, a new node and a node first learned as a SAN alike. A
+// proxy entry whose last-seen time is past PROXY_FORGET must get no more
+// supervision frames, and a frame from its source must still take its
+// counter. The proxy forget time is counted in 16.777 ms ticks, far beyond a
+// test's run, so the stale entry is made by writing its last-seen time two
+// ticks back through table access. Ages are taken modulo 2^16 ticks.
+task automatic test_supervision_learning();
+  localparam mac_t NewDan = 48'h02_00_00_00_50_01;
+  localparam mac_t LearnedSan = 48'h02_00_00_00_50_02;
+  localparam mac_t RedBoxNode = 48'h02_00_00_00_50_03;
+  localparam logic [15:0] StaleNext = 16'd500;
+  longint unsigned received_before;
+  longint unsigned received_after;
+  bit found;
+  bit error;
+  int index;
+  int live_count;
+  int stale_count;
+  logic [127:0] entry;
+  logic [127:0] live_entry;
+  logic [15:0] now;
+  logic [15:0] stale_time;
+  logic [15:0] numbers[$];
+  mac_t live_san;
+  mac_t stale_san;
+
+  live_san  = san_mac(211);
+  stale_san = san_mac(212);
+  read_box(MIB_SUP_RX, received_before);
+
+  step("supervision frame of a new DAN on LAN A");
+  push_port(0, new_item(
+            with_fcs(add_trailer(new_supervision(NewDan, NewDan, 8'd20, 16'd7), 16'd300, 4'hA))));
+  drain();
+  node_entry(NewDan, found, entry);
+  if (!found || entry[47:0] != NewDan || !entry[95]) begin
+    tb_fail($sformatf(
+            "node %h after its supervision frame: found %0d, entry %h", NewDan, found, entry));
+  end
+
+  step("SAN learned, then named by a supervision frame on LAN B");
+  begin
+    byte_q_t stored;
+    stored = new_frame(LearnedSan, 100);
+    push_port(0, new_item(with_fcs(stored)));
+    drain();
+  end
+  node_entry(LearnedSan, found, entry);
+  if (!found || entry[95]) begin
+    tb_fail($sformatf(
+            "node %h after an untrailered frame: found %0d, entry %h", LearnedSan, found, entry));
+  end
+  push_port(1, new_item(with_fcs(new_supervision(LearnedSan, LearnedSan, 8'd20, 16'd8))));
+  drain();
+  node_entry(LearnedSan, found, entry);
+  if (!found || !entry[95]) begin
+    tb_fail($sformatf(
+            "node %h after its supervision frame: found %0d, entry %h", LearnedSan, found, entry));
+  end
+  if (entry[94:72] != '0) tb_fail($sformatf("node %h has error counts: %h", LearnedSan, entry));
+
+  step("TLV1 of type 21 on LAN B");
+  push_port(
+      1, new_item(
+      with_fcs(add_trailer(new_supervision(RedBoxNode, RedBoxNode, 8'd21, 16'd9), 16'd40, 4'hB))));
+  drain();
+  node_entry(RedBoxNode, found, entry);
+  if (!found || !entry[95]) begin
+    tb_fail($sformatf("node %h after a type 21 TLV: found %0d, entry %h", RedBoxNode, found, entry
+            ));
+  end
+  read_box(MIB_SUP_RX, received_after);
+  if (received_after - received_before != 3) begin
+    tb_fail($sformatf("MIB_SUP_RX rose by %0d for 3 frames", received_after - received_before));
+  end
+  model.count(model.box_mib(MIB_SUP_RX), 3);
+
+  step("two proxied nodes learned");
+  for (int i = 0; i < 4; i++) begin
+    push_interlink(211, random_length(64, 300));
+    push_interlink(212, random_length(64, 300));
+  end
+  drain();
+  proxy_entry(live_san, found, index, live_entry);
+  if (!found || live_entry[63:48] != 16'd4) begin
+    tb_fail($sformatf("proxy entry of %h: found %0d, entry %h", live_san, found, live_entry));
+  end
+  now = live_entry[79:64];
+  proxy_entry(stale_san, found, index, entry);
+  if (!found || entry[63:48] != 16'd4) begin
+    tb_fail($sformatf("proxy entry of %h: found %0d, entry %h", stale_san, found, entry));
+  end
+
+  // Scrubbing is turned off so that nothing removes the stale entry.
+  step("one proxy entry two ticks old");
+  reg_write(RegProxyForget, 32'd1);
+  reg_write(RegScrubControl, 32'd0);
+  commit();
+  stale_time   = now - 16'd2;
+  entry[63:48] = StaleNext;
+  entry[79:64] = stale_time;
+  table_access(TABLE_PROXY, TABLE_OP_WRITE, index, entry, found, error, entry);
+  if (error) tb_fail("proxy write met an uncorrectable entry");
+  table_access(TABLE_PROXY, TABLE_OP_READ, index, '0, found, error, entry);
+  if (entry[47:0] != stale_san || entry[63:48] != StaleNext || entry[79:64] != stale_time) begin
+    tb_fail($sformatf("proxy entry %0d reads %h after the write", index, entry));
+  end
+  $display("BNL_INFO stale proxy entry read back with found %0d", found);
+
+  step("supervision rounds");
+  live_count  = model.sup_seq.exists(live_san) ? model.sup_seq[live_san].size() : 0;
+  stale_count = model.sup_seq.exists(stale_san) ? model.sup_seq[stale_san].size() : 0;
+  reg_write(RegSupInterval, 32'd1);
+  commit();
+  #(350_000.0);
+  drain();
+  live_count = (model.sup_seq.exists(live_san) ? model.sup_seq[live_san].size() : 0) - live_count;
+  stale_count = (model.sup_seq.exists(stale_san) ? model.sup_seq[stale_san].size() : 0) -
+      stale_count;
+  $display("BNL_INFO supervision frames in 5 ticks: %0d for the live entry, %0d for the stale one",
+           live_count, stale_count);
+  if (live_count < 3) tb_fail("too few supervision frames for the live proxy entry");
+  if (stale_count != 0) tb_fail("supervision frames sent for a proxy entry past its forget time");
+
+  step("frame from the stale entry's source");
+  reg_write(RegSupInterval, 32'd30518);
+  commit();
+  drain();
+  table_access(TABLE_PROXY, TABLE_OP_READ, index, '0, found, error, entry);
+  if (entry[47:0] != stale_san || entry[63:48] != StaleNext) begin
+    tb_fail($sformatf("stale proxy entry %0d no longer in place, reads %h", index, entry));
+  end
+  model.seq_gaps_ok = 1;
+  push_interlink(212, 100);
+  drain();
+  lan_numbers(stale_san, numbers);
+  if (numbers.size() != 5 || numbers[$] != StaleNext) begin
+    tb_fail($sformatf(
+            "frame from the stale entry's source numbered %0d, %0d expected",
+            numbers.size() > 0 ? numbers[$] : -1,
+            StaleNext
+            ));
+  end
+  model.source_order.delete(stale_san);
+  proxy_entry(stale_san, found, index, entry);
+  if (!found || entry[63:48] != numbers[$] + 16'd1) begin
+    tb_fail($sformatf("proxy entry of %h reads %h after its frame", stale_san, entry));
+  end
+  reg_write(RegScrubControl, 32'd1);
+  commit();
+endtask
+
+// SEND COUNTERS ACROSS A CORE RESET
+// One interlink SAN and the box (host frames from the box MAC) send before,
+// during and after core resets of 20 cycles and of one cycle. The numbers on
+// the LANs must never repeat or go back, the first frame after each reset
+// must continue from the last one before it, and the proxy entry must show
+// the next number.
+task automatic seq_reset_burst(int count, bit tolerant);
+  for (int i = 0; i < count; i++) begin
+    push_interlink(215, random_length(64, 400), 0, tolerant);
+    if (i % 3 == 0) push_host(new_frame(BoxMac, random_length(60, 300)), 4'b0000, tolerant);
+  end
+endtask
+
+task automatic check_numbers_rise(mac_t source, string what, output logic [15:0] last);
+  logic [15:0] numbers[$];
+  lan_numbers(source, numbers);
+  for (int i = 1; i < numbers.size(); i++) begin
+    if (numbers[i] <= numbers[i-1]) begin
+      tb_fail($sformatf("%s: %h numbered %0d after %0d", what, source, numbers[i], numbers[i-1]));
+    end
+  end
+  last = numbers.size() > 0 ? numbers[$] : 16'd0;
+  $display("BNL_INFO %s: %0d frames of %h, last number %0d", what, numbers.size(), source, last);
+endtask
+
+task automatic test_seq_core_reset();
+  logic [15:0] last_before;
+  logic [15:0] last_box_before;
+  logic [15:0] last_after;
+  logic [15:0] last_box_after;
+  logic [15:0] numbers[$];
+  int in_flight;
+  int in_flight_box;
+  int index;
+  bit found;
+  logic [127:0] entry;
+
+  step("numbers before the resets");
+  seq_reset_burst(30, 0);
+  drain();
+  check_numbers_rise(san_mac(215), "before", last_before);
+  check_numbers_rise(BoxMac, "box before", last_box_before);
+
+  model.seq_gaps_ok = 1;
+  model.check_counters = 0;
+  for (int round = 0; round < 2; round++) begin
+    int given;
+    int given_box;
+    step($sformatf("core reset of %0d cycles in mid-traffic", round == 0 ? 20 : 1));
+    for (int p = 0; p < 4; p++) model.bad_frames_ok[p] = 1;
+    given = model.source_order[san_mac(215)].size();
+    given_box = model.source_order[BoxMac].size();
+    seq_reset_burst(60, 1);
+    wait_sent(2, interlink_in.frames_sent + 25);
+    pulse_reset("core", round == 0 ? 20 : 1);
+    drain();
+    wait_usable(4'hF);
+    wait_mib_ready();
+    port_cycles(20);
+    for (int p = 0; p < 4; p++) model.bad_frames_ok[p] = 0;
+    in_flight = model.source_order[san_mac(215)].size() - given;
+    in_flight_box = model.source_order[BoxMac].size() - given_box;
+
+    step("numbers after the reset");
+    seq_reset_burst(30, 0);
+    drain();
+    check_numbers_rise(san_mac(215), "after", last_after);
+    check_numbers_rise(BoxMac, "box after", last_box_after);
+
+    // every frame given since the last check took at most one number
+    lan_numbers(san_mac(215), numbers);
+    if (16'(last_after - last_before) > 16'(in_flight + 30) || last_after == last_before) begin
+      tb_fail($sformatf(
+              "SAN numbers went from %0d to %0d over %0d frames",
+              last_before,
+              last_after,
+              in_flight + 30
+              ));
+    end
+    if (16'(last_box_after - last_box_before) > 16'(in_flight_box + 10) ||
+        last_box_after == last_box_before) begin
+      tb_fail($sformatf(
+              "box numbers went from %0d to %0d over %0d frames",
+              last_box_before,
+              last_box_after,
+              in_flight_box + 10
+              ));
+    end
+    proxy_entry(san_mac(215), found, index, entry);
+    if (!found || entry[63:48] != last_after + 16'd1) begin
+      tb_fail($sformatf(
+              "proxy entry of %h after the reset: found %0d, entry %h, last number %0d",
+              san_mac(
+                  215
+              ),
+              found,
+              entry,
+              last_after
+              ));
+    end
+    last_before = last_after;
+    last_box_before = last_box_after;
+  end
+endtask
+
+// COMMIT DURING TRAFFIC
+// Broadcast frames from all three ports run at line rate while software
+// turns the broadcast bit of HOST_FILTER off and on again. Frames that end
+// at the pins after a commit has been answered must follow the new value,
+// and those that end around it may follow either.
+task automatic commit_host_broadcast(bit enable);
+  model.tolerant_port[3] = 1;
+  #(200.0);
+  reg_write(RegHostFilter, 32'(enable));
+  commit();
+  port_cycles(4);
+  model.host_broadcast   = enable;
+  model.tolerant_port[3] = 0;
+endtask
+
+task automatic test_commit_traffic();
+  localparam int Frames = 240;
+  longint start;
+
+  host_out.ready_percent = 80;
+  lan_b_in.paused = 1;
+  interlink_in.paused = 1;
+  lan_a_in.paused = 1;
+  for (int i = 0; i < Frames; i++) begin
+    push_interlink(220, random_length(64, 300), 0, 0, Broadcast);
+    void'(push_pair(221, random_length(64, 300), 0, 1, 1, 0, Broadcast));
+    if (i % 4 == 0) push_interlink(222, random_length(64, 300));
+  end
+  start = interlink_in.frames_sent;
+  lan_a_in.paused = 0;
+  interlink_in.paused = 0;
+  wait_sent(0, 2);
+  lan_b_in.paused = 0;
+
+  step("broadcast off");
+  wait_sent(2, start + Frames / 4);
+  commit_host_broadcast(0);
+  step("broadcast on");
+  wait_sent(2, start + Frames / 2);
+  commit_host_broadcast(1);
+  step("broadcast off again");
+  wait_sent(2, start + 3 * Frames / 4);
+  commit_host_broadcast(0);
+  drain();
+  $display("BNL_INFO %0d frames reached the host", model.frames_out[3]);
+  if (model.frames_out[3] < Frames / 4) tb_fail("too few broadcast frames reached the host");
+endtask
+
+// LEAK AUDIT UNDER TRAFFIC
+// The audit sweeps every 2,000 core cycles while all four ports carry random
+// traffic. No error is injected, so it must find nothing to reclaim, and
+// free plus allocated cells, read throughout, must equal the total. The
+// interlink and host frames are given in step with LAN A, so the LANs are
+// never oversubscribed and every frame must arrive.
+bit audit_reads_running = 0;  // static, so that the forked reader sees it cleared
+int audit_reads = 0;
+int audit_allocated_max = 0;
+
+task automatic read_cells_while_running();
+  int allocated;
+  while (audit_reads_running) begin
+    read_cells(allocated);
+    if (allocated > audit_allocated_max) audit_allocated_max = allocated;
+    audit_reads++;
+    #(2000.0);
+  end
+endtask
+
+task automatic test_audit_traffic();
+  localparam int Interval = 2000;
+  int frames;
+  longint start;
+  longint unsigned reclaimed;
+  logic [31:0] value;
+
+  frames = 1200;
+  void'($value$plusargs("frames=%d", frames));
+  set_audit_interval(Interval);
+  host_out.ready_percent = 70;
+  audit_reads_running = 1;
+  fork
+    read_cells_while_running();
+  join_none
+
+  start = lan_a_in.frames_sent;
+  for (int i = 0; i < frames; i++) begin
+    void'(push_pair(
+        225 + i % 4,
+        random_length(
+            64, 1528
+        ),
+        $urandom_range(
+            1, 0
+        ),
+        1,
+        1,
+        0,
+        i % 5 == 0 ? BoxMac : DstUnicast
+    ));
+  end
+  for (int i = 0; i < frames; i++) begin
+    wait_sent(0, start + longint'(i));
+    if (i % 2 == 0) begin
+      push_interlink(230 + i % 3, random_length(64, 1522), 0, 0, i % 7 == 0 ? BoxMac : DstUnicast);
+    end
+    if (i % 6 == 0) push_host(new_frame(san_mac(235), random_length(60, 1500)), 4'b0000);
+  end
+  drain();
+  audit_reads_running = 0;
+  wait (!axil.read_busy);
+
+  read_box(MIB_AUDIT_RECLAIMED, reclaimed);
+  reg_read(RegIrqStatus, value);
+  $display("BNL_INFO %0d cell reads under traffic, at most %0d allocated, %0d reclaimed",
+           audit_reads, audit_allocated_max, reclaimed);
+  if (reclaimed != 0 || value[IRQ_AUDIT_RECLAIMED]) begin
+    tb_fail($sformatf("the audit reclaimed %0d cells with no error injected", reclaimed));
+  end
+  if (audit_allocated_max == 0) tb_fail("no cell seen allocated under traffic");
+endtask
+/* verilator lint_on UNUSEDSIGNAL */
