@@ -332,7 +332,10 @@ module bnl_tb;
   always @(posedge interlink_clk) begin
     while (interlink_in.done.size() > 0) begin
       automatic xgmii_item item = interlink_in.done.pop_front();
-      model.interlink_in(item.data, item.code_error_at >= 0, item.tolerant, item.truncate_at >= 0);
+      if (!item.unmodelled) begin
+        model.interlink_in(item.data, item.code_error_at >= 0, item.tolerant,
+                           item.truncate_at >= 0);
+      end
     end
   end
 
@@ -1397,7 +1400,10 @@ module bnl_tb;
       "top_worst_rate": test_worst_rate();
       "top_lan_b_fail_live": test_lan_fail_live(1);
       "top_lan_a_fail_live": test_lan_fail_live(0);
-      "top_port_disable_lan": test_port_disable_lan();
+      "top_port_disable_lan": test_port_disable(0, 0);
+      "top_port_disable_lan_shared": test_port_disable(0, 1);
+      "top_port_disable_lan_b": test_port_disable(1, 0);
+      "top_port_disable_interlink": test_port_disable(2, 0);
       "top_both_out_of_window": test_both_out_of_window();
       "top_supervision_learning": test_supervision_learning();
       "top_seq_core_reset": test_seq_core_reset();

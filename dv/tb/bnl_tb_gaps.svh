@@ -9,21 +9,6 @@ task automatic set_port_enable(logic [3:0] mask);
   commit();
 endtask
 
-// A pair whose LAN A copy the box must drop at its MAC, so the model sees
-// only the LAN B copy.
-function automatic void push_pair_a_dropped(int node, int wire_len);
-  byte_q_t stored;
-  xgmii_item item;
-  logic [15:0] seq;
-  seq = next_seq.exists(node) ? next_seq[node] : 16'd0;
-  next_seq[node] = seq + 16'd1;
-  stored = new_frame(dan_mac(node), wire_len - FcsBytes - Trailer);
-  item = new_item(with_fcs(add_trailer(stored, seq, 4'hA)));
-  item.unmodelled = 1;
-  push_port(0, item);
-  push_port(1, new_item(with_fcs(add_trailer(stored, seq, 4'hB))));
-endfunction
-
 // Sequence numbers on the LANs of one source's frames, in the order given.
 function automatic void lan_numbers(mac_t source, output logic [15:0] numbers[$]);
   numbers.delete();
@@ -76,34 +61,118 @@ task automatic proxy_entry(mac_t source, output bit found, output int index,
 endtask
 
 // PORT DISABLED WHILE IT SENDS
-// Long host frames for LAN A alone build a queue there, and software
-// disables LAN A in the middle of one of them. That frame must finish with a
-// good FCS and the rest of the queue must be flushed. Frames that reach LAN
-// A while it is disabled are dropped at its MAC, and interlink frames given
-// meanwhile are refused by LAN A alone. LAN B and the interlink must lose
-// nothing, and LAN A must carry traffic both ways once enabled again.
-task automatic test_port_disable_lan();
+// Long host frames build a queue at one XGMII port, and software disables
+// the port in the middle of one of them. That frame must finish with a good
+// FCS and the rest of the queue must be flushed. Frames that reach the port
+// while it is disabled are dropped at its MAC, and frames given to it
+// meanwhile are refused. The other ports must lose nothing, and the port
+// must carry traffic both ways once enabled again. In the shared form the
+// host frames go to both LANs, so LAN B must send every one of them while
+// LAN A gives up its claims.
+
+// Transmit monitor of an XGMII port, by number
+function automatic longint out_seen(int port);
+  case (port)
+    0: return lan_a_out.frames_seen;
+    1: return lan_b_out.frames_seen;
+    default: return interlink_out.frames_seen;
+  endcase
+endfunction
+
+function automatic int out_bytes(int port);
+  case (port)
+    0: return lan_a_out.bytes_in_frame();
+    1: return lan_b_out.bytes_in_frame();
+    default: return interlink_out.bytes_in_frame();
+  endcase
+endfunction
+
+function automatic void out_keep_log(int port, bit keep);
+  case (port)
+    0: lan_a_out.keep_log = keep;
+    1: lan_b_out.keep_log = keep;
+    default: interlink_out.keep_log = keep;
+  endcase
+endfunction
+
+function automatic void out_log(int port, output xgmii_item items[$], output int bad_count);
+  case (port)
+    0: begin
+      items = lan_a_out.log;
+      bad_count = lan_a_out.bad_items.size();
+    end
+    1: begin
+      items = lan_b_out.log;
+      bad_count = lan_b_out.bad_items.size();
+    end
+    default: begin
+      items = interlink_out.log;
+      bad_count = interlink_out.bad_items.size();
+    end
+  endcase
+endfunction
+
+// A frame arriving at a disabled port, which its MAC must drop. The other
+// LAN's copy of a LAN frame is given as usual.
+function automatic void push_to_disabled(int port, int node, int wire_len);
+  byte_q_t stored;
+  xgmii_item item;
+  logic [15:0] seq;
+  if (port == 2) begin
+    stored = new_frame(san_mac(node), wire_len - FcsBytes);
+    item = new_item(with_fcs(stored));
+    item.unmodelled = 1;
+    push_port(2, item);
+    return;
+  end
+  seq = next_seq.exists(node) ? next_seq[node] : 16'd0;
+  next_seq[node] = seq + 16'd1;
+  stored = new_frame(dan_mac(node), wire_len - FcsBytes - Trailer);
+  item = new_item(with_fcs(add_trailer(stored, seq, port == 0 ? 4'hA : 4'hB)));
+  item.unmodelled = 1;
+  push_port(port, item);
+  push_port(1 - port, new_item(with_fcs(add_trailer(stored, seq, port == 0 ? 4'hB : 4'hA))));
+endfunction
+
+// Frames that the disabled port must refuse. The interlink gets LAN A
+// frames alone, so that each is refused once.
+function automatic void push_for_disabled(int port, int node, int wire_len);
+  if (port == 2) void'(push_pair(node, wire_len, 0, 1, 0));
+  else push_interlink(node, wire_len);
+endfunction
+
+task automatic test_port_disable(int port, bit shared);
   localparam int Queued = 12;
-  localparam int QueuedWireLen = 1500;  // with FCS, before the trailer
+  localparam int QueuedWireLen = 1500;  // with FCS, before any trailer
   localparam int SentBytes = 400;  // bytes of the frame on the wire at the disable
-  localparam int ArrivingOnA = 15;
+  localparam int Arriving = 15;
   localparam int GivenWhileDisabled = 20;
-  longint unsigned flushed_before[2];
-  longint unsigned flushed_after[2];
-  longint unsigned stomped_before[2];
-  longint unsigned stomped_after[2];
+  string names[3];
+  logic [3:0] mask;
+  logic [3:0] enabled;
+  longint unsigned flushed_before[3];
+  longint unsigned flushed_after[3];
+  longint unsigned stomped_before[3];
+  longint unsigned stomped_after[3];
   longint unsigned disabled_before;
   longint unsigned disabled_after;
   longint unsigned refused_before;
   longint unsigned refused_after;
   longint seen_before;
   int sent_before;
-  int bad_before[2];
+  int bad_before[3];
   int sent_whole;  // frames finished before the one on the wire
-  int sent_a;
+  int sent;
   int baseline;
   int log_start;
+  int bad_count;
+  xgmii_item items[$];
   logic [31:0] status;
+
+  names = '{"LAN A", "LAN B", "interlink"};
+  mask = port == 2 ? 4'b0100 : shared ? 4'b0011 : 4'(1 << port);
+  enabled = 4'b1111;
+  enabled[port] = 1'b0;
 
   step("traffic before the disable");
   for (int i = 0; i < 20; i++) begin
@@ -113,72 +182,88 @@ task automatic test_port_disable_lan();
   drain();
   read_cells(baseline);
   clear_irqs();
-  for (int p = 0; p < 2; p++) begin
+  for (int p = 0; p < 3; p++) begin
     read_port_mib(p, MIB_FLUSHED, flushed_before[p]);
     read_port_mib(p, MIB_TX_STOMPED, stomped_before[p]);
     bad_before[p] = model.bad_out[p];
   end
-  read_port_mib(0, MIB_RX_DISABLED, disabled_before);
-  read_mib(port_counter(0, int'(MIB_ADMIT_DROP_CLASS0)), refused_before);
-  sent_before = model.frames_out[0];
-  seen_before = lan_a_out.frames_seen;
-  lan_a_out.bad_items.delete();
-  log_start = lan_a_out.log.size();
-  lan_a_out.keep_log = 1;
+  read_port_mib(port, MIB_RX_DISABLED, disabled_before);
+  read_mib(port_counter(port, int'(MIB_ADMIT_DROP_CLASS0)), refused_before);
+  sent_before = model.frames_out[port];
+  seen_before = out_seen(port);
+  out_log(port, items, bad_count);
+  log_start = items.size();
+  out_keep_log(port, 1);
 
-  step("LAN A backlog of long frames");
-  model.tolerant_port[0] = 1;
+  step({names[port], " backlog of long frames"});
+  model.tolerant_port[port] = 1;
   host_in.gap_percent = 0;
-  for (int i = 0; i < Queued; i++)
-    push_host(new_frame(san_mac(201), QueuedWireLen - FcsBytes), 4'b0001);
-  for (int i = 0; i < 60; i++) void'(push_pair(202, random_length(64, 400), 0, 0, 1));
+  for (int i = 0; i < Queued; i++) begin
+    push_host(new_frame(san_mac(201), QueuedWireLen - FcsBytes), mask);
+  end
+  if (port != 2) begin
+    for (int i = 0; i < 60; i++) begin
+      void'(push_pair(202, random_length(64, 400), 0, port == 1, port == 0));
+    end
+  end else begin
+    for (int i = 0; i < 20; i++)
+    push_host(new_frame(san_mac(209), random_length(60, 400)), 4'b0011);
+  end
   while (!host_in.idle()) @(posedge clk_core);
   #(1000.0);
-  sent_whole = int'(lan_a_out.frames_seen - seen_before) + 1;
-  while (!(lan_a_out.frames_seen == seen_before + sent_whole &&
-           lan_a_out.bytes_in_frame() >= SentBytes)) begin
-    @(posedge lan_a_clk);
+  sent_whole = int'(out_seen(port) - seen_before) + 1;
+  while (!(out_seen(
+      port
+  ) == seen_before + sent_whole && out_bytes(
+      port
+  ) >= SentBytes)) begin
+    @(posedge clk_core);
   end
   host_in.gap_percent = 20;
   if (sent_whole + 2 > Queued) begin
-    tb_fail($sformatf("LAN A sent %0d frames before the disable", sent_whole));
+    tb_fail($sformatf("%s sent %0d frames before the disable", names[port], sent_whole));
   end
 
-  step("LAN A disabled");
-  set_port_enable(4'b1110);
-  $display("BNL_INFO LAN A disabled with %0d bytes of frame %0d on the wire",
-           lan_a_out.bytes_in_frame(), sent_whole);
+  step({names[port], " disabled"});
+  set_port_enable(enabled);
+  $display("BNL_INFO %s disabled with %0d bytes of frame %0d on the wire", names[port], out_bytes(
+           port), sent_whole);
   port_cycles(30);
   reg_read(RegLanStatus, status);
-  if (status[8]) tb_fail($sformatf("LAN A usable while disabled, LAN status %h", status));
+  if (status[8+port]) begin
+    tb_fail($sformatf("%s usable while disabled, LAN status %h", names[port], status));
+  end
 
-  step("frames while LAN A is disabled");
-  for (int i = 0; i < ArrivingOnA; i++) push_pair_a_dropped(203, random_length(64, 600));
-  model.count(model.port_mib(0, MIB_RX_DISABLED), longint'(ArrivingOnA));
-  for (int i = 0; i < GivenWhileDisabled; i++) push_interlink(204, random_length(64, 1522));
+  step({"frames while ", names[port], " is disabled"});
+  for (int i = 0; i < Arriving; i++) push_to_disabled(port, 203, random_length(64, 600));
+  model.count(model.port_mib(port, MIB_RX_DISABLED), longint'(Arriving));
+  for (int i = 0; i < GivenWhileDisabled; i++)
+    push_for_disabled(port, 204, random_length(64, 1500));
   drain();
-  lan_a_out.keep_log = 0;
+  out_keep_log(port, 0);
 
   step("frame on the wire and the flush");
-  for (int p = 0; p < 2; p++) begin
+  for (int p = 0; p < 3; p++) begin
     read_port_mib(p, MIB_FLUSHED, flushed_after[p]);
     read_port_mib(p, MIB_TX_STOMPED, stomped_after[p]);
   end
-  read_port_mib(0, MIB_RX_DISABLED, disabled_after);
-  read_mib(port_counter(0, int'(MIB_ADMIT_DROP_CLASS0)), refused_after);
-  sent_a = model.frames_out[0] - sent_before;
-  $display("BNL_INFO LAN A sent %0d of %0d whole, flushed %0d, refused %0d, dropped %0d at its MAC",
-           sent_a, Queued, flushed_after[0] - flushed_before[0], refused_after - refused_before,
-           disabled_after - disabled_before);
-  if (model.bad_out[0] != bad_before[0] || lan_a_out.bad_items.size() != 0) begin
-    tb_fail("LAN A sent a bad frame after it was disabled");
+  read_port_mib(port, MIB_RX_DISABLED, disabled_after);
+  read_mib(port_counter(port, int'(MIB_ADMIT_DROP_CLASS0)), refused_after);
+  sent = model.frames_out[port] - sent_before;
+  $display("BNL_INFO %s sent %0d of %0d whole, flushed %0d, refused %0d, dropped %0d at its MAC",
+           names[port], sent, Queued, flushed_after[port] - flushed_before[port],
+           refused_after - refused_before, disabled_after - disabled_before);
+  out_log(port, items, bad_count);
+  if (model.bad_out[port] != bad_before[port] || bad_count != 0) begin
+    tb_fail($sformatf("%s sent a bad frame after it was disabled", names[port]));
   end
-  if (lan_a_out.log.size() < log_start + sent_whole + 1) begin
+  if (items.size() < log_start + sent_whole + 1) begin
     tb_fail("the frame on the wire at the disable never ended");
   end else begin
     xgmii_item last;
-    last = lan_a_out.log[log_start+sent_whole];
-    if (!last.fcs_ok || last.code_error || last.data.size() != QueuedWireLen + Trailer) begin
+    last = items[log_start+sent_whole];
+    if (!last.fcs_ok || last.code_error ||
+        last.data.size() != QueuedWireLen + (port == 2 ? 0 : Trailer)) begin
       tb_fail($sformatf(
               "frame on the wire at the disable ended with %0d bytes, fcs %0d, code error %0d",
               last.data.size(),
@@ -187,34 +272,40 @@ task automatic test_port_disable_lan();
               ));
     end
   end
-  if (sent_a != sent_whole + 1) begin
+  if (sent != sent_whole + 1) begin
     tb_fail($sformatf(
-            "LAN A sent %0d frames whole, %0d expected (the one on the wire at the disable)",
-            sent_a,
+            "%s sent %0d frames whole, %0d expected (the one on the wire at the disable)",
+            names[port],
+            sent,
             sent_whole + 1
             ));
   end
-  if (flushed_after[0] - flushed_before[0] != longint'(Queued - sent_whole - 1)) begin
+  if (flushed_after[port] - flushed_before[port] != longint'(Queued - sent_whole - 1)) begin
     tb_fail($sformatf(
-            "LAN A MIB_FLUSHED rose by %0d, %0d frames were queued behind the one on the wire",
-            flushed_after[0] - flushed_before[0],
+            "%s MIB_FLUSHED rose by %0d, %0d frames were queued behind the one on the wire",
+            names[port],
+            flushed_after[port] - flushed_before[port],
             Queued - sent_whole - 1
             ));
   end
-  if (stomped_after[0] != stomped_before[0]) tb_fail("LAN A stomped a frame on disable");
-  if (flushed_after[1] != flushed_before[1] || stomped_after[1] != stomped_before[1]) begin
-    tb_fail("LAN B flushed or stomped a frame");
+  for (int p = 0; p < 3; p++) begin
+    if (stomped_after[p] != stomped_before[p]) tb_fail($sformatf("%s stomped a frame", names[p]));
+    if (p != port && flushed_after[p] != flushed_before[p]) begin
+      tb_fail($sformatf("%s flushed a frame", names[p]));
+    end
   end
-  if (disabled_after - disabled_before != longint'(ArrivingOnA)) begin
+  if (disabled_after - disabled_before != longint'(Arriving)) begin
     tb_fail($sformatf(
-            "LAN A MIB_RX_DISABLED rose by %0d, %0d frames arrived",
+            "%s MIB_RX_DISABLED rose by %0d, %0d frames arrived",
+            names[port],
             disabled_after - disabled_before,
-            ArrivingOnA
+            Arriving
             ));
   end
   if (refused_after - refused_before != longint'(GivenWhileDisabled)) begin
     tb_fail($sformatf(
-            "LAN A refused %0d of the %0d interlink frames given while disabled",
+            "%s refused %0d of the %0d frames given while disabled",
+            names[port],
             refused_after - refused_before,
             GivenWhileDisabled
             ));
@@ -222,17 +313,18 @@ task automatic test_port_disable_lan();
   expect_irq(IRQ_LINK_CHANGE, 1, "port disable");
   wait_cells_back(baseline, "port disable");
 
-  step("LAN A enabled again");
+  step({names[port], " enabled again"});
   set_port_enable(4'b1111);
   wait_usable(4'hF);
   port_cycles(20);
-  model.tolerant_port[0] = 0;
+  model.tolerant_port[port] = 0;
   for (int i = 0; i < 20; i++) begin
     push_interlink(205, random_length(64, 1522));
-    push_host(new_frame(san_mac(206), random_length(60, 1400)), 4'b0001);
+    push_host(new_frame(san_mac(206), random_length(60, 1400)), mask);
     void'(push_pair(207, random_length(64, 1528)));
   end
-  for (int i = 0; i < 10; i++) void'(push_pair(208, random_length(64, 600), 0, 1, 0));
+  for (int i = 0; i < 10; i++)
+    void'(push_pair(208, random_length(64, 600), 0, port != 1, port != 0));
 endtask
 
 // BOTH LANS OUT OF WINDOW WITH A RUN OPEN
