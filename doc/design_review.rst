@@ -30,8 +30,9 @@ tests were written from the interface note.
      - ``bufmgr_audit_light``, ``bufmgr_audit_heavy``, and the formal job
        ``bnl_bufmgr_audit.sby`` (no reclaim of an uncommitted or live cell,
        bounded at 20 cycles on 4 cells). ``top_ecc_descriptor`` covers in
-       part, with the audit running every 20,000 cycles under traffic. A
-       top-level test with the audit running throughout: not yet written.
+       part, with the audit running every 20,000 cycles under traffic, and
+       ``top_audit_traffic`` runs it every 2,000 cycles throughout random
+       traffic on all four ports.
    * - DR-2
      - A DAN restarts its sequence from 30,000 to 0. Both copies are out of
        window, the highest stays, and every frame is delivered twice for
@@ -302,3 +303,12 @@ tests were written from the interface note.
        the number of losses, as the specification does, and still counts
        every extra delivery against them. It stays in the long list.
      - ``top_seq_wrap_twice`` (``make test-long``), ``top_seq_wrap``
+   * - DR-31
+     - A node's last-seen times on both LANs are five ticks old and
+       ``NODE_FORGET`` is 1. The interface note has the scrubber remove the
+       entry within a pass, but it is still valid after ten passes. A proxy
+       entry aged the same way is treated as expired.
+     - medium
+     - Open. Found by ``top_node_forget``, which writes the old times
+       through table access because one tick is 16.777 ms.
+     - ``top_node_forget`` (known failure)

@@ -361,6 +361,71 @@ default build are listed in ``dv/top/tests.list``.
        in the model's range, and higher-class frames must pass the backlog
        of the lowest (see below).
 
+   * - ``top_port_disable_lan``, ``top_port_disable_lan_b``,
+       ``top_port_disable_interlink``, ``top_port_disable_lan_shared``
+     - Software disables one XGMII port through ``PORT_ENABLE`` in the middle
+       of a long host frame with eleven more queued for it (for both LANs in
+       the shared form). That frame must finish whole with a good FCS, the
+       frames behind it must be counted in ``MIB_FLUSHED`` and never sent,
+       frames arriving at the port must be counted in ``MIB_RX_DISABLED``,
+       frames given to it meanwhile must be refused, and the cells must
+       return. The other ports must lose nothing (LAN B must send every
+       shared frame), and the port must carry traffic both ways once enabled
+       again.
+   * - ``top_port_disable_brief``
+     - LAN A is disabled and enabled again by two commits back to back while
+       it sends from a queue shared with LAN B. Each queued frame must be
+       sent whole or counted as flushed, LAN B must send all of them, and
+       the frames given afterwards must all be sent.
+   * - ``top_both_out_of_window``
+     - One DAN restarts its numbering seven times outside a window of 512,
+       with one LAN two or three frames ahead, so the copies of the trailing
+       LAN arrive out of window while the leading LAN's resynchronization
+       run is open. The rounds include a stray frame on the trailing LAN, a
+       restart across the wrap, runs left open on both LANs and a loss on
+       each LAN. Every unique frame must reach the interlink once, and
+       ``MIB_OUT_OF_WINDOW`` and the node entry's highest number and wrap
+       count must match the model.
+   * - ``top_supervision_learning``
+     - Supervision frames received on the LANs (TLV1 types 20 and 21) must
+       make a new node, and a node learned as a SAN, a DAN in the node
+       table, read by table search, and be counted in ``MIB_SUP_RX``. With
+       the node's last-seen times written five ticks back, a supervision
+       frame on LAN B must bring that LAN's time to the present and leave
+       LAN A's.
+   * - ``top_node_forget``
+     - With ``NODE_FORGET`` at 1, a node whose last-seen times on both LANs
+       are written five ticks back must be removed by the scrubber within ten
+       passes (200 µs), and a node seen in the present tick must stay.
+   * - ``top_proxy_forget``
+     - With ``PROXY_FORGET`` at 1 and scrubbing off, a proxy entry whose
+       last-seen time is written two ticks back must get no supervision
+       frame in five ticks while a live entry gets one per tick, and the
+       next frame from its source must take the counter held in the entry.
+   * - ``top_seq_core_reset``
+     - An interlink SAN and the box (host frames from the box MAC) send
+       before, during and after six core resets of one to 20 cycles, each
+       at a random cycle among the frames. The numbers on the LANs must rise
+       without a repeat, the numbers after each reset must continue within
+       the count of frames given, and the proxy entry must hold the next
+       number.
+   * - ``top_commit_traffic``
+     - Broadcast frames from both LANs and the interlink at line rate while
+       the broadcast bit of ``HOST_FILTER`` is committed off, on and off
+       again. A frame that ends at the pins after a commit has been answered
+       must follow the new value. Frames that end from 200 ns before the
+       commit to four port cycles after its answer may follow either.
+   * - ``top_audit_traffic``
+     - The leak audit every 2,000 core cycles while 1,200 LAN pairs, 600
+       interlink frames and 200 host frames of random length run. Free and
+       allocated cells, read every 2 µs, must add up to the total, no cell
+       may be reclaimed, and no frame may be lost.
+   * - ``top_random_start_lan_to_interlink``,
+       ``top_random_start_interlink_to_lans``
+     - ``top_lan_to_interlink`` and ``top_interlink_to_lans`` with the state
+       of ``bnl_top`` starting from random two-state values instead of
+       unknown ones (the simulator's two-state option, seeds 77 and 78).
+
 The min and max builds run the main path both ways, an uncorrectable buffer
 word in a frame queued for both LANs (as ``top_ecc_buffer_double``) and
 the oversubscription test, and one skew test each.
@@ -440,13 +505,10 @@ Planned tests
 
 These top-level tests are planned and not yet written:
 
-- supervision learning of DANs, and the proxy-entry timeout
-- register access rules, a commit during traffic and the scope of each
-  counter
-- the leak audit running throughout a long run under traffic
-- sequence numbers that continue across a core reset, which waits for the
-  send-counter store
-- a top-level run from a random initial state
+- register access rules and the scope of each counter
+- ageing of node and proxy entries by the tick counter itself, which takes
+  at least 16.777 ms of simulated time (``top_node_forget`` and
+  ``top_proxy_forget`` write old last-seen times instead)
 
 Results
 -------
@@ -692,9 +754,12 @@ The open issues of the regression are listed below.
   plan kept for the host port and for management operations is smaller. At
   the top level, ``top_worst_rate`` and ``top_worst_rate_shared`` offer the
   worst same-set load with the host and table reads added, and pass.
-- No top-level test has both LANs out of window while a resynchronization run
-  is open. The per-LAN run rule is checked in the design only by the decision
-  testbench (``tables_decide_both_out``, ``tables_decide_stray_copy``).
+- ``top_node_forget`` fails. A node whose last-seen times on both LANs are
+  five ticks old, with ``NODE_FORGET`` at 1, is still valid after ten
+  scrubber passes (200 µs), where the interface note has the scrubber remove
+  it. The test writes the old times through table access and takes ages
+  modulo 2\ :sup:`16` ticks. A proxy entry written the same way is treated as
+  expired (``top_proxy_forget`` passes).
 - A corrected descriptor error is counted but not written back to the
   descriptor table, so a word with one flipped bit is corrected again on
   every read.

@@ -327,6 +327,74 @@ task automatic test_port_disable(int port, bit shared);
     void'(push_pair(208, random_length(64, 600), 0, port != 1, port != 0));
 endtask
 
+// PORT DISABLED FOR A MOMENT
+// LAN A is disabled and enabled again by two commits back to back while it
+// sends from a queue of frames shared with LAN B. Each queued frame must be
+// either sent whole or counted as flushed, never both and never cut, and
+// LAN B must send all of them. The frames given once LAN A is usable again
+// must all be sent.
+task automatic test_port_disable_brief();
+  localparam int Queued = 12;
+  localparam int QueuedWireLen = 1500;
+  longint unsigned flushed_before;
+  longint unsigned flushed_after;
+  longint seen_before;
+  int sent_before;
+  int sent;
+  int baseline;
+
+  step("traffic before the disable");
+  for (int i = 0; i < 10; i++) begin
+    push_interlink(240, random_length(64, 1522));
+    void'(push_pair(240, random_length(64, 1528)));
+  end
+  drain();
+  read_cells(baseline);
+  read_port_mib(0, MIB_FLUSHED, flushed_before);
+  sent_before = model.frames_out[0];
+  seen_before = lan_a_out.frames_seen;
+
+  step("LAN A and LAN B backlog of long frames");
+  model.tolerant_port[0] = 1;
+  host_in.gap_percent = 0;
+  for (int i = 0; i < Queued; i++) begin
+    push_host(new_frame(san_mac(241), QueuedWireLen - FcsBytes), 4'b0011);
+  end
+  while (!host_in.idle()) @(posedge clk_core);
+  while (!(lan_a_out.frames_seen >= seen_before + 2 && lan_a_out.bytes_in_frame() >= 700)) begin
+    @(posedge lan_a_clk);
+  end
+  host_in.gap_percent = 20;
+
+  step("LAN A disabled and enabled again");
+  set_port_enable(4'b1110);
+  set_port_enable(4'b1111);
+  drain();
+  read_port_mib(0, MIB_FLUSHED, flushed_after);
+  sent = model.frames_out[0] - sent_before;
+  $display("BNL_INFO LAN A sent %0d and flushed %0d of %0d queued", sent,
+           flushed_after - flushed_before, Queued);
+  if (longint'(sent) + flushed_after - flushed_before != longint'(Queued)) begin
+    tb_fail($sformatf(
+            "LAN A sent %0d and flushed %0d of %0d queued frames",
+            sent,
+            flushed_after - flushed_before,
+            Queued
+            ));
+  end
+  if (sent < 3) tb_fail("LAN A did not finish the frame on the wire");
+  wait_cells_back(baseline, "brief disable");
+
+  step("traffic after the enable");
+  wait_usable(4'hF);
+  model.tolerant_port[0] = 0;
+  for (int i = 0; i < 30; i++) begin
+    push_interlink(242, random_length(64, 1522));
+    push_host(new_frame(san_mac(243), random_length(60, 1400)), 4'b0001);
+    void'(push_pair(244, random_length(64, 1528)));
+  end
+endtask
+
 // BOTH LANS OUT OF WINDOW WITH A RUN OPEN
 // One DAN restarts its numbering several times, far outside a window of
 // 512, with one LAN a few frames ahead of the other. The leading LAN opens a
@@ -430,36 +498,26 @@ task automatic test_both_out_of_window();
   if (model.out_of_window < 20) tb_fail("too few out-of-window frames for the test to mean much");
 endtask
 
-// NODE LEARNING FROM SUPERVISION FRAMES AND PROXY ENTRY AGEING
+// NODE LEARNING FROM SUPERVISION FRAMES
 // Supervision frames received on the LANs must make their TLV1 node a DAN in
-// the node table, a new node and a node first learned as a SAN alike. A
-// proxy entry whose last-seen time is past PROXY_FORGET must get no more
-// supervision frames, and a frame from its source must still take its
-// counter. The proxy forget time is counted in 16.777 ms ticks, far beyond a
-// test's run, so the stale entry is made by writing its last-seen time two
-// ticks back through table access. Ages are taken modulo 2^16 ticks.
+// the node table, a new node and a node first learned as a SAN alike, and
+// refresh the last-seen time of the LAN they came from. Last-seen times are
+// counted in 16.777 ms ticks, far beyond a test's run, so older times are
+// written through table access, and ages are taken modulo 2^16 ticks.
+localparam mac_t NewDan = 48'h02_00_00_00_50_01;
+localparam mac_t LearnedSan = 48'h02_00_00_00_50_02;
+localparam mac_t RedBoxNode = 48'h02_00_00_00_50_03;
+
 task automatic test_supervision_learning();
-  localparam mac_t NewDan = 48'h02_00_00_00_50_01;
-  localparam mac_t LearnedSan = 48'h02_00_00_00_50_02;
-  localparam mac_t RedBoxNode = 48'h02_00_00_00_50_03;
-  localparam logic [15:0] StaleNext = 16'd500;
   longint unsigned received_before;
   longint unsigned received_after;
   bit found;
   bit error;
   int index;
-  int live_count;
-  int stale_count;
   logic [127:0] entry;
-  logic [127:0] live_entry;
   logic [15:0] now;
-  logic [15:0] stale_time;
-  logic [15:0] numbers[$];
-  mac_t live_san;
-  mac_t stale_san;
+  logic [31:0] value;
 
-  live_san  = san_mac(211);
-  stale_san = san_mac(212);
   read_box(MIB_SUP_RX, received_before);
 
   step("supervision frame of a new DAN on LAN A");
@@ -509,6 +567,106 @@ task automatic test_supervision_learning();
   end
   model.count(model.box_mib(MIB_SUP_RX), 3);
 
+  // Last-seen times are written five ticks back. A supervision frame on LAN B
+  // must bring that LAN's time to the present and leave LAN A's alone.
+  step("supervision frame refreshes last seen on its LAN");
+  node_entry(NewDan, found, entry);
+  reg_read(RegTableIndex, value);
+  index = int'(value[15:0]);
+  now = entry[111:96];
+  entry[111:96] = now - 16'd5;
+  entry[127:112] = now - 16'd5;
+  table_access(TABLE_NODE, TABLE_OP_WRITE, index, entry, found, error, entry);
+  push_port(1, new_item(
+            with_fcs(add_trailer(new_supervision(NewDan, NewDan, 8'd20, 16'd10), 16'd301, 4'hB))));
+  drain();
+  model.count(model.box_mib(MIB_SUP_RX), 1);
+  table_access(TABLE_NODE, TABLE_OP_READ, index, '0, found, error, entry);
+  if (!found || entry[47:0] != NewDan || entry[111:96] != now - 16'd5 ||
+      entry[127:112] != now) begin
+    tb_fail($sformatf(
+            "node %h after a LAN B supervision frame: found %0d, entry %h, now %0d",
+            NewDan,
+            found,
+            entry,
+            now
+            ));
+  end
+
+endtask
+
+// NODE FORGET
+// A node whose last-seen times on both LANs are written five ticks back must
+// be removed by the scrubber once NODE_FORGET is 1, and a node seen in the
+// present tick must stay.
+task automatic test_node_forget();
+  bit found;
+  bit error;
+  int index;
+  logic [127:0] entry;
+  logic [15:0] now;
+  logic [31:0] value;
+
+  step("two nodes learned from supervision frames");
+  push_port(0, new_item(
+            with_fcs(add_trailer(new_supervision(NewDan, NewDan, 8'd20, 16'd7), 16'd300, 4'hA))));
+  push_port(
+      1, new_item(
+      with_fcs(add_trailer(new_supervision(RedBoxNode, RedBoxNode, 8'd21, 16'd9), 16'd40, 4'hB))));
+  drain();
+  model.count(model.box_mib(MIB_SUP_RX), 2);
+  node_entry(NewDan, found, entry);
+  if (!found) tb_fail($sformatf("node %h not learned", NewDan));
+  now = entry[111:96];
+
+  step("node past its forget time removed by the scrubber");
+  node_entry(RedBoxNode, found, entry);
+  if (!found) tb_fail($sformatf("node %h not learned", RedBoxNode));
+  reg_read(RegTableIndex, value);
+  index = int'(value[15:0]);
+  entry[111:96] = now - 16'd5;
+  entry[127:112] = now - 16'd5;
+  table_access(TABLE_NODE, TABLE_OP_WRITE, index, entry, found, error, entry);
+  reg_write(RegNodeForget, 32'd1);
+  commit();
+  for (int pass = 0; pass < 10; pass++) begin
+    #(20_000.0);
+    table_access(TABLE_NODE, TABLE_OP_READ, index, '0, found, error, entry);
+    if (!found) break;
+  end
+  if (found) begin
+    tb_fail($sformatf("node entry %0d past NODE_FORGET still valid after 200 us: %h", index, entry
+            ));
+  end
+  node_entry(NewDan, found, entry);
+  if (!found) tb_fail($sformatf("node %h seen on LAN B within NODE_FORGET was removed", NewDan));
+  reg_write(RegNodeForget, 32'd3576);
+  commit();
+endtask
+
+// PROXY ENTRY AGEING
+// A proxy entry whose last-seen time is written two ticks back, with
+// PROXY_FORGET at 1, must get no more supervision frames, and a frame from
+// its source must still take its counter. Scrubbing is turned off so that
+// nothing removes the stale entry before that frame.
+task automatic test_proxy_forget();
+  localparam logic [15:0] StaleNext = 16'd500;
+  bit found;
+  bit error;
+  int index;
+  int live_count;
+  int stale_count;
+  logic [127:0] entry;
+  logic [127:0] live_entry;
+  logic [15:0] now;
+  logic [15:0] stale_time;
+  logic [15:0] numbers[$];
+  mac_t live_san;
+  mac_t stale_san;
+
+  live_san  = san_mac(211);
+  stale_san = san_mac(212);
+
   step("two proxied nodes learned");
   for (int i = 0; i < 4; i++) begin
     push_interlink(211, random_length(64, 300));
@@ -525,7 +683,6 @@ task automatic test_supervision_learning();
     tb_fail($sformatf("proxy entry of %h: found %0d, entry %h", stale_san, found, entry));
   end
 
-  // Scrubbing is turned off so that nothing removes the stale entry.
   step("one proxy entry two ticks old");
   reg_write(RegProxyForget, 32'd1);
   reg_write(RegScrubControl, 32'd0);
@@ -589,7 +746,7 @@ endtask
 // during and after core resets of 20 cycles and of one cycle. The numbers on
 // the LANs must never repeat or go back, the first frame after each reset
 // must continue from the last one before it, and the proxy entry must show
-// the next number.
+// the next number. Six resets start at random core cycles among the frames.
 task automatic seq_reset_burst(int count, bit tolerant);
   for (int i = 0; i < count; i++) begin
     push_interlink(215, random_length(64, 400), 0, tolerant);
@@ -610,6 +767,7 @@ task automatic check_numbers_rise(mac_t source, string what, output logic [15:0]
 endtask
 
 task automatic test_seq_core_reset();
+  localparam int ResetLengths[6] = '{20, 1, 3, 1, 7, 1};
   logic [15:0] last_before;
   logic [15:0] last_box_before;
   logic [15:0] last_after;
@@ -629,16 +787,17 @@ task automatic test_seq_core_reset();
 
   model.seq_gaps_ok = 1;
   model.check_counters = 0;
-  for (int round = 0; round < 2; round++) begin
+  for (int round = 0; round < $size(ResetLengths); round++) begin
     int given;
     int given_box;
-    step($sformatf("core reset of %0d cycles in mid-traffic", round == 0 ? 20 : 1));
+    step($sformatf("core reset of %0d cycles in mid-traffic", ResetLengths[round]));
     for (int p = 0; p < 4; p++) model.bad_frames_ok[p] = 1;
     given = model.source_order[san_mac(215)].size();
     given_box = model.source_order[BoxMac].size();
     seq_reset_burst(60, 1);
     wait_sent(2, interlink_in.frames_sent + 25);
-    pulse_reset("core", round == 0 ? 20 : 1);
+    repeat ($urandom_range(40, 0)) @(posedge clk_core);
+    pulse_reset("core", ResetLengths[round]);
     drain();
     wait_usable(4'hF);
     wait_mib_ready();
