@@ -1411,6 +1411,7 @@ module bnl_tb;
       "top_proxy_forget": test_proxy_forget();
       "top_seq_core_reset": test_seq_core_reset();
       "top_commit_traffic": test_commit_traffic();
+      "top_commit_threshold": test_commit_threshold();
       "top_audit_traffic": test_audit_traffic();
       default: $fatal(1, "unknown test %s", name);
     endcase

@@ -846,6 +846,111 @@ task automatic test_seq_core_reset();
     last_before = last_after;
     last_box_before = last_box_after;
   end
+
+  // Both resets together clear the counters and the proxy entries, as at
+  // power-up, so both sources start again from 0.
+  step("core and bus reset together");
+  model.source_order.delete(san_mac(215));
+  model.source_order.delete(BoxMac);
+  @(posedge clk_core);
+  rst_core <= 1'b1;
+  rst_bus  <= 1'b1;
+  repeat (5) @(posedge clk_core);
+  rst_core <= 1'b0;
+  rst_bus  <= 1'b0;
+  wait_usable(4'hF);
+  wait_mib_ready();
+  port_cycles(20);
+  seq_reset_burst(9, 0);
+  drain();
+  lan_numbers(san_mac(215), numbers);
+  if (numbers.size() != 9 || numbers[0] != 16'd0 || numbers[$] != 16'd8) begin
+    tb_fail($sformatf(
+            "SAN numbered %0d to %0d in %0d frames after both resets, 0 to 8 expected",
+            numbers.size() > 0 ? numbers[0] : -1,
+            numbers.size() > 0 ? numbers[$] : -1,
+            numbers.size()
+            ));
+  end
+  lan_numbers(BoxMac, numbers);
+  if (numbers.size() != 3 || numbers[0] != 16'd0 || numbers[$] != 16'd2) begin
+    tb_fail($sformatf(
+            "box numbered %0d to %0d in %0d frames after both resets, 0 to 2 expected",
+            numbers.size() > 0 ? numbers[0] : -1,
+            numbers.size() > 0 ? numbers[$] : -1,
+            numbers.size()
+            ));
+  end
+endtask
+
+// THRESHOLD COMMITTED UNDER A BACKLOG
+// Host frames for both LANs and interlink frames build a backlog in class 0
+// of both LANs. The class 0 threshold of LAN A is then committed far below
+// the cells it holds, and raised again later. Every frame LAN A does not
+// send must be counted as a refusal, LAN B must send every frame, and the
+// cells must return.
+task automatic test_commit_threshold();
+  localparam int HostFrames = 40;
+  localparam int InterlinkFrames = 100;
+  localparam int LowThreshold = 8;
+  logic [31:0] threshold;
+  longint unsigned refused_before;
+  longint unsigned refused_after;
+  longint unsigned refused_low;
+  int sent_before[2];
+  int sent[2];
+  int baseline;
+
+  drain();
+  read_cells(baseline);
+  read_mib(port_counter(0, int'(MIB_ADMIT_DROP_CLASS0)), refused_before);
+  reg_read(RegThresholdBase, threshold);
+  sent_before = '{model.frames_out[0], model.frames_out[1]};
+  model.tolerant_port[0] = 1;
+  model.seq_gaps_ok = 1;
+
+  step("backlog in class 0 of both LANs");
+  host_in.gap_percent = 0;
+  for (int i = 0; i < HostFrames; i++) begin
+    push_host(new_frame(san_mac(245), 1496), 4'b0011);
+    if (i % 3 == 0) push_host(new_frame(BoxMac, random_length(60, 300)), 4'b0011);
+  end
+  for (int i = 0; i < InterlinkFrames; i++) push_interlink(246, random_length(64, 300));
+  while (host_in.packets_sent < HostFrames / 2) @(posedge clk_core);
+
+  step("LAN A class 0 threshold lowered");
+  reg_write(RegThresholdBase, 32'(LowThreshold));
+  commit();
+  while (host_in.packets_sent < HostFrames) @(posedge clk_core);
+  read_mib(port_counter(0, int'(MIB_ADMIT_DROP_CLASS0)), refused_low);
+
+  step("LAN A class 0 threshold raised");
+  reg_write(RegThresholdBase, threshold);
+  commit();
+  for (int i = 0; i < 20; i++) push_host(new_frame(san_mac(247), random_length(60, 1400)), 4'b0011);
+  drain();
+
+  read_mib(port_counter(0, int'(MIB_ADMIT_DROP_CLASS0)), refused_after);
+  for (int p = 0; p < 2; p++) sent[p] = model.frames_out[p] - sent_before[p];
+  $display("BNL_INFO LAN A sent %0d and refused %0d (%0d while lowered), LAN B sent %0d", sent[0],
+           refused_after - refused_before, refused_low - refused_before, sent[1]);
+  if (longint'(sent[0]) + refused_after - refused_before != longint'(sent[1])) begin
+    tb_fail($sformatf(
+            "LAN A sent %0d and refused %0d, LAN B sent %0d",
+            sent[0],
+            refused_after - refused_before,
+            sent[1]
+            ));
+  end
+  if (refused_low == refused_before) tb_fail("the lowered threshold refused nothing");
+  wait_cells_back(baseline, "threshold commit");
+  model.tolerant_port[0] = 0;
+
+  step("traffic after the commits");
+  for (int i = 0; i < 20; i++) begin
+    push_interlink(248, random_length(64, 1522));
+    push_host(new_frame(san_mac(249), random_length(60, 1400)), 4'b0011);
+  end
 endtask
 
 // COMMIT DURING TRAFFIC
