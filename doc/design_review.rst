@@ -312,3 +312,12 @@ tests were written from the interface note.
      - Open. Found by ``top_node_forget``, which writes the old times
        through table access because one tick is 16.777 ms.
      - ``top_node_forget`` (known failure)
+   * - DR-32
+     - LAN A is disabled while it is 500 bytes into a received frame. The
+       frame is counted in ``RX_FRAMES`` as received, yet it never reaches
+       the drop table and no drop counter counts it. Its LAN B copy is
+       delivered in its place, but a frame that only LAN A carried would be
+       lost while counted as received.
+     - low
+     - Open. Found by ``top_port_disable_receive``.
+     - ``top_port_disable_receive`` (known failure)

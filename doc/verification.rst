@@ -377,6 +377,13 @@ default build are listed in ``dv/top/tests.list``.
        it sends from a queue shared with LAN B. Each queued frame must be
        sent whole or counted as flushed, LAN B must send all of them, and
        the frames given afterwards must all be sent.
+   * - ``top_port_disable_receive``
+     - LAN A receives long frames with the LAN B copies three frames behind.
+       In one round LAN A is disabled in the middle of a frame, in the other
+       enabled in the middle of one. Every LAN A frame must be counted once,
+       as received or as disabled, and never as a receive error, each one
+       received must make its LAN B copy a discard, and every frame must
+       reach the interlink once.
    * - ``top_both_out_of_window``
      - One DAN restarts its numbering seven times outside a window of 512,
        with one LAN two or three frames ahead, so the copies of the trailing
@@ -408,18 +415,28 @@ default build are listed in ``dv/top/tests.list``.
        at a random cycle among the frames. The numbers on the LANs must rise
        without a repeat, the numbers after each reset must continue within
        the count of frames given, and the proxy entry must hold the next
-       number.
+       number. After a core and bus reset together both must start again
+       from 0.
    * - ``top_commit_traffic``
      - Broadcast frames from both LANs and the interlink at line rate while
        the broadcast bit of ``HOST_FILTER`` is committed off, on and off
        again. A frame that ends at the pins after a commit has been answered
        must follow the new value. Frames that end from 200 ns before the
        commit to four port cycles after its answer may follow either.
+   * - ``top_commit_threshold``
+     - Host and interlink frames build a backlog in class 0 of both LANs, and
+       the class 0 threshold of LAN A is committed at 8 cells, far below what
+       it holds, then raised again. Every frame LAN A does not send must be
+       counted as a refusal, some must be refused, LAN B must send every
+       frame, and the cells must return.
    * - ``top_audit_traffic``
      - The leak audit every 2,000 core cycles while 1,200 LAN pairs, 600
        interlink frames and 200 host frames of random length run. Free and
        allocated cells, read every 2 µs, must add up to the total, no cell
        may be reclaimed, and no frame may be lost.
+   * - ``top_lan_b_fail_live_audit``
+     - ``top_lan_b_fail_live`` with the leak audit every 1,000 core cycles
+       (``+audit_interval``, which any test takes).
    * - ``top_random_start_lan_to_interlink``,
        ``top_random_start_interlink_to_lans``
      - ``top_lan_to_interlink`` and ``top_interlink_to_lans`` with the state
@@ -760,6 +777,12 @@ The open issues of the regression are listed below.
   it. The test writes the old times through table access and takes ages
   modulo 2\ :sup:`16` ticks. A proxy entry written the same way is treated as
   expired (``top_proxy_forget`` passes).
+- ``top_port_disable_receive`` fails. When LAN A is disabled in the middle
+  of a received frame, that frame is counted in LAN A ``RX_FRAMES`` but
+  never reaches the drop table (its LAN B copy is delivered, not discarded)
+  and no drop counter counts it. The interface note allows the frame to be
+  received or dropped, but a dropped one must be counted in
+  ``MIB_RX_DISABLED``.
 - A corrected descriptor error is counted but not written back to the
   descriptor table, so a word with one flipped bit is corrected again on
   every read.

@@ -1405,6 +1405,7 @@ module bnl_tb;
       "top_port_disable_lan_b": test_port_disable(1, 0);
       "top_port_disable_interlink": test_port_disable(2, 0);
       "top_port_disable_brief": test_port_disable_brief();
+      "top_port_disable_receive": test_port_disable_receive();
       "top_both_out_of_window": test_both_out_of_window();
       "top_supervision_learning": test_supervision_learning();
       "top_node_forget": test_node_forget();
@@ -1419,6 +1420,7 @@ module bnl_tb;
 
   initial begin
     string names[4];
+    int audit_interval;
     model = new();
     void'($value$plusargs("test=%s", test_name));
     pcap_name = test_name;
@@ -1434,6 +1436,7 @@ module bnl_tb;
       end
     end
     power_up();
+    if ($value$plusargs("audit_interval=%d", audit_interval)) set_audit_interval(audit_interval);
     run_test(test_name);
     finish_test();
   end

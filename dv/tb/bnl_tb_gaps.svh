@@ -395,6 +395,102 @@ task automatic test_port_disable_brief();
   end
 endtask
 
+// PORT DISABLED AND ENABLED WHILE IT RECEIVES
+// LAN A receives long frames, LAN B their copies three frames later. In one
+// round software disables LAN A in the middle of a frame, in the other it
+// enables LAN A in the middle of one. The frame caught by the change may be
+// received or dropped, but whole: each LAN A frame must be counted once, as
+// received or as disabled, and never as an error, each one received must
+// make its LAN B copy a discard, and every frame must reach the interlink
+// once whichever copy carries it.
+task automatic wait_lan_a_receiving(int bytes);
+  while (!(lan_a_in.in_frame && lan_a_in.frame_symbols_out > bytes)) @(posedge lan_a_clk);
+endtask
+
+task automatic receive_round(string what, logic [3:0] mask_at_change);
+  localparam int Frames = 12;
+  localparam int Changed = 6;  // frame in mid-reception at the change
+  mib_port_e errors[5];
+  longint unsigned errors_before[5];
+  longint unsigned errors_after[5];
+  longint unsigned received[2];
+  longint unsigned disabled[2];
+  longint unsigned discarded[2];
+  logic [63:0] digests[$];
+  longint start;
+
+  errors = '{
+      MIB_RX_FCS_ERRORS,
+      MIB_RX_RUNTS,
+      MIB_RX_CODE_ERRORS,
+      MIB_RX_TRUNCATED,
+      MIB_RX_OVERSIZE
+  };
+  foreach (errors[i]) read_port_mib(0, errors[i], errors_before[i]);
+  read_port_mib(0, MIB_RX_FRAMES, received[0]);
+  read_port_mib(0, MIB_RX_DISABLED, disabled[0]);
+  read_box(MIB_DUP_DISCARD_B, discarded[0]);
+
+  step({"long frames on LAN A, ", what});
+  lan_b_in.paused = 1;
+  start = lan_a_in.frames_sent;
+  for (int i = 0; i < Frames; i++) begin
+    byte_q_t stored;
+    logic [15:0] seq;
+    seq = next_seq.exists(250) ? next_seq[250] : 16'd0;
+    next_seq[250] = seq + 16'd1;
+    stored = new_frame(dan_mac(250), random_length(1000, 1522) - FcsBytes - Trailer);
+    push_port(0, new_item(with_fcs(add_trailer(stored, seq, 4'hA)), 1));
+    push_port(1, new_item(with_fcs(add_trailer(stored, seq, 4'hB))));
+    digests.push_back(model.key(pad60(stored)));
+  end
+  wait_sent(0, start + 3);
+  lan_b_in.paused = 0;
+  wait_sent(0, start + Changed);
+  wait_lan_a_receiving(500);
+  set_port_enable(mask_at_change);
+  drain();
+
+  foreach (errors[i]) begin
+    read_port_mib(0, errors[i], errors_after[i]);
+    if (errors_after[i] != errors_before[i]) begin
+      tb_fail($sformatf(
+              "%s: LAN A %s rose by %0d", what, errors[i].name(), errors_after[i] - errors_before[i]
+              ));
+    end
+  end
+  read_port_mib(0, MIB_RX_FRAMES, received[1]);
+  read_port_mib(0, MIB_RX_DISABLED, disabled[1]);
+  read_box(MIB_DUP_DISCARD_B, discarded[1]);
+  $display("BNL_INFO %s: LAN A received %0d and dropped %0d of %0d, LAN B copies discarded %0d",
+           what, received[1] - received[0], disabled[1] - disabled[0], Frames,
+           discarded[1] - discarded[0]);
+  if (received[1] - received[0] + disabled[1] - disabled[0] != longint'(Frames)) begin
+    tb_fail($sformatf("%s: LAN A frames not counted once each as received or disabled", what));
+  end
+  if (discarded[1] - discarded[0] != received[1] - received[0]) begin
+    tb_fail($sformatf(
+            "%s: %0d LAN B copies discarded for %0d LAN A copies received",
+            what,
+            discarded[1] - discarded[0],
+            received[1] - received[0]
+            ));
+  end
+  foreach (digests[i]) begin
+    int got;
+    got = model.expected[2].exists(digests[i]) ? model.expected[2][digests[i]].got : 0;
+    if (got != 1) begin
+      tb_fail($sformatf("%s: frame %0d reached the interlink %0d times", what, i, got));
+    end
+  end
+endtask
+
+task automatic test_port_disable_receive();
+  model.check_counters = 0;
+  receive_round("disabled in mid-frame", 4'b1110);
+  receive_round("enabled in mid-frame", 4'b1111);
+endtask
+
 // BOTH LANS OUT OF WINDOW WITH A RUN OPEN
 // One DAN restarts its numbering several times, far outside a window of
 // 512, with one LAN a few frames ahead of the other. The leading LAN opens a
