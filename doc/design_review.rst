@@ -313,11 +313,11 @@ tests were written from the interface note.
        through table access because one tick is 16.777 ms.
      - ``top_node_forget`` (known failure)
    * - DR-32
-     - LAN A is disabled while it is 500 bytes into a received frame. The
-       frame is counted in ``RX_FRAMES`` as received, yet it never reaches
-       the drop table and no drop counter counts it. Its LAN B copy is
-       delivered in its place, but a frame that only LAN A carried would be
-       lost while counted as received.
-     - low
+     - LAN A or the interlink is disabled while it is 500 bytes into a
+       received frame. The frame is counted in ``RX_FRAMES`` as received,
+       yet it goes no further and no drop counter counts it. From LAN A its
+       LAN B copy is delivered in its place, but the interlink frame is sent
+       on neither LAN.
+     - medium
      - Open. Found by ``top_port_disable_receive``.
      - ``top_port_disable_receive`` (known failure)

@@ -378,12 +378,14 @@ default build are listed in ``dv/top/tests.list``.
        sent whole or counted as flushed, LAN B must send all of them, and
        the frames given afterwards must all be sent.
    * - ``top_port_disable_receive``
-     - LAN A receives long frames with the LAN B copies three frames behind.
-       In one round LAN A is disabled in the middle of a frame, in the other
-       enabled in the middle of one. Every LAN A frame must be counted once,
-       as received or as disabled, and never as a receive error, each one
-       received must make its LAN B copy a discard, and every frame must
-       reach the interlink once.
+     - LAN A receives long frames with the LAN B copies three frames behind,
+       then the interlink receives long frames. For each port, one round
+       disables it in the middle of a frame and another enables it in the
+       middle of one. Every frame must be counted once, as received or as
+       disabled, and never as a receive error, each LAN A frame received
+       must make its LAN B copy a discard, each interlink frame received
+       must be sent on LAN A, and every LAN frame must reach the interlink
+       once.
    * - ``top_both_out_of_window``
      - One DAN restarts its numbering seven times outside a window of 512,
        with one LAN two or three frames ahead, so the copies of the trailing
@@ -777,12 +779,12 @@ The open issues of the regression are listed below.
   it. The test writes the old times through table access and takes ages
   modulo 2\ :sup:`16` ticks. A proxy entry written the same way is treated as
   expired (``top_proxy_forget`` passes).
-- ``top_port_disable_receive`` fails. When LAN A is disabled in the middle
-  of a received frame, that frame is counted in LAN A ``RX_FRAMES`` but
-  never reaches the drop table (its LAN B copy is delivered, not discarded)
-  and no drop counter counts it. The interface note allows the frame to be
-  received or dropped, but a dropped one must be counted in
-  ``MIB_RX_DISABLED``.
+- ``top_port_disable_receive`` fails. When LAN A or the interlink is
+  disabled in the middle of a received frame, that frame is counted in the
+  port's ``RX_FRAMES`` and then lost, with no drop counted. From LAN A its
+  LAN B copy is delivered in its place, but an interlink frame is sent on
+  neither LAN. The interface note allows the frame to be received or
+  dropped, but a dropped one must be counted in ``MIB_RX_DISABLED``.
 - A corrected descriptor error is counted but not written back to the
   descriptor table, so a word with one flipped bit is corrected again on
   every read.

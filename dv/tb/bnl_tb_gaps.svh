@@ -485,10 +485,64 @@ task automatic receive_round(string what, logic [3:0] mask_at_change);
   end
 endtask
 
+// The interlink form: its frames go to both LANs, so a frame counted as
+// received must be sent on LAN A.
+task automatic wait_interlink_receiving(int bytes);
+  while (!(interlink_in.in_frame && interlink_in.frame_symbols_out > bytes)) begin
+    @(posedge interlink_clk);
+  end
+endtask
+
+task automatic interlink_receive_round(string what, logic [3:0] mask_at_change);
+  localparam int Frames = 12;
+  localparam int Changed = 6;
+  longint unsigned received[2];
+  longint unsigned disabled[2];
+  longint unsigned refused[2];
+  int sent_before;
+  int sent;
+  longint start;
+
+  read_port_mib(2, MIB_RX_FRAMES, received[0]);
+  read_port_mib(2, MIB_RX_DISABLED, disabled[0]);
+  read_admit_drops(0, refused[0]);
+  sent_before = model.frames_out[0];
+
+  step({"long frames on the interlink, ", what});
+  start = interlink_in.frames_sent;
+  for (int i = 0; i < Frames; i++) push_interlink(251, random_length(1000, 1522), 0, 1);
+  wait_sent(2, start + Changed);
+  wait_interlink_receiving(500);
+  set_port_enable(mask_at_change);
+  drain();
+
+  read_port_mib(2, MIB_RX_FRAMES, received[1]);
+  read_port_mib(2, MIB_RX_DISABLED, disabled[1]);
+  read_admit_drops(0, refused[1]);
+  sent = model.frames_out[0] - sent_before;
+  $display("BNL_INFO %s: interlink received %0d and dropped %0d of %0d, LAN A sent %0d%s", what,
+           received[1] - received[0], disabled[1] - disabled[0], Frames, sent,
+           $sformatf(" and refused %0d", refused[1] - refused[0]));
+  if (received[1] - received[0] + disabled[1] - disabled[0] != longint'(Frames)) begin
+    tb_fail($sformatf("%s: interlink frames not counted once each as received or disabled", what));
+  end
+  if (longint'(sent) + refused[1] - refused[0] != received[1] - received[0]) begin
+    tb_fail($sformatf(
+            "%s: LAN A sent %0d and refused %0d of %0d interlink frames received",
+            what,
+            sent,
+            refused[1] - refused[0],
+            received[1] - received[0]
+            ));
+  end
+endtask
+
 task automatic test_port_disable_receive();
   model.check_counters = 0;
   receive_round("disabled in mid-frame", 4'b1110);
   receive_round("enabled in mid-frame", 4'b1111);
+  interlink_receive_round("interlink disabled in mid-frame", 4'b1011);
+  interlink_receive_round("interlink enabled in mid-frame", 4'b1111);
 endtask
 
 // BOTH LANS OUT OF WINDOW WITH A RUN OPEN
