@@ -431,6 +431,11 @@ default build are listed in ``dv/top/tests.list``.
        it holds, then raised again. Every frame LAN A does not send must be
        counted as a refusal, some must be refused, LAN B must send every
        frame, and the cells must return.
+   * - ``top_commit_max_len``
+     - The interlink's ``MAX_LEN`` is committed at 900 bytes in the middle of
+       a received frame of 1,000 bytes or more, and at 1,522 in the middle
+       of a later one. Every frame must be counted once, as received or as
+       oversize, and each one received must be sent on LAN A.
    * - ``top_audit_traffic``
      - The leak audit every 2,000 core cycles while 1,200 LAN pairs, 600
        interlink frames and 200 host frames of random length run. Free and

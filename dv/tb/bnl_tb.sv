@@ -1413,6 +1413,7 @@ module bnl_tb;
       "top_seq_core_reset": test_seq_core_reset();
       "top_commit_traffic": test_commit_traffic();
       "top_commit_threshold": test_commit_threshold();
+      "top_commit_max_len": test_commit_max_len();
       "top_audit_traffic": test_audit_traffic();
       default: $fatal(1, "unknown test %s", name);
     endcase

@@ -485,15 +485,16 @@ task automatic receive_round(string what, logic [3:0] mask_at_change);
   end
 endtask
 
-// The interlink form: its frames go to both LANs, so a frame counted as
-// received must be sent on LAN A.
+// The interlink form, with any register change: its frames go to both LANs,
+// so a frame counted as received must be sent on LAN A.
 task automatic wait_interlink_receiving(int bytes);
   while (!(interlink_in.in_frame && interlink_in.frame_symbols_out > bytes)) begin
     @(posedge interlink_clk);
   end
 endtask
 
-task automatic interlink_receive_round(string what, logic [3:0] mask_at_change);
+task automatic interlink_receive_round(string what, logic [AxilAddrW-1:0] register, int value,
+                                       mib_port_e drop_counter = MIB_RX_DISABLED);
   localparam int Frames = 12;
   localparam int Changed = 6;
   longint unsigned received[2];
@@ -504,7 +505,7 @@ task automatic interlink_receive_round(string what, logic [3:0] mask_at_change);
   longint start;
 
   read_port_mib(2, MIB_RX_FRAMES, received[0]);
-  read_port_mib(2, MIB_RX_DISABLED, disabled[0]);
+  read_port_mib(2, drop_counter, disabled[0]);
   read_admit_drops(0, refused[0]);
   sent_before = model.frames_out[0];
 
@@ -513,18 +514,19 @@ task automatic interlink_receive_round(string what, logic [3:0] mask_at_change);
   for (int i = 0; i < Frames; i++) push_interlink(251, random_length(1000, 1522), 0, 1);
   wait_sent(2, start + Changed);
   wait_interlink_receiving(500);
-  set_port_enable(mask_at_change);
+  reg_write(register, 32'(value));
+  commit();
   drain();
 
   read_port_mib(2, MIB_RX_FRAMES, received[1]);
-  read_port_mib(2, MIB_RX_DISABLED, disabled[1]);
+  read_port_mib(2, drop_counter, disabled[1]);
   read_admit_drops(0, refused[1]);
   sent = model.frames_out[0] - sent_before;
   $display("BNL_INFO %s: interlink received %0d and dropped %0d of %0d, LAN A sent %0d%s", what,
            received[1] - received[0], disabled[1] - disabled[0], Frames, sent,
            $sformatf(" and refused %0d", refused[1] - refused[0]));
   if (received[1] - received[0] + disabled[1] - disabled[0] != longint'(Frames)) begin
-    tb_fail($sformatf("%s: interlink frames not counted once each as received or disabled", what));
+    tb_fail($sformatf("%s: interlink frames not counted once each as received or dropped", what));
   end
   if (longint'(sent) + refused[1] - refused[0] != received[1] - received[0]) begin
     tb_fail($sformatf(
@@ -541,8 +543,21 @@ task automatic test_port_disable_receive();
   model.check_counters = 0;
   receive_round("disabled in mid-frame", 4'b1110);
   receive_round("enabled in mid-frame", 4'b1111);
-  interlink_receive_round("interlink disabled in mid-frame", 4'b1011);
-  interlink_receive_round("interlink enabled in mid-frame", 4'b1111);
+  interlink_receive_round("interlink disabled in mid-frame", RegPortEnable, 4'b1011);
+  interlink_receive_round("interlink enabled in mid-frame", RegPortEnable, 4'b1111);
+endtask
+
+// MAXIMUM LENGTH COMMITTED WHILE THE INTERLINK RECEIVES
+// The same rounds with the interlink's MAX_LEN lowered to 900 bytes in the
+// middle of a frame of 1,000 bytes or more, and raised again in the middle of
+// a later one. A frame caught by the change may be received or dropped as
+// oversize, and every frame must be counted once either way.
+task automatic test_commit_max_len();
+  model.check_counters = 0;
+  interlink_receive_round("maximum length lowered in mid-frame", RegMaxLenBase + 8, 900,
+                          MIB_RX_OVERSIZE);
+  interlink_receive_round("maximum length raised in mid-frame", RegMaxLenBase + 8, 1522,
+                          MIB_RX_OVERSIZE);
 endtask
 
 // BOTH LANS OUT OF WINDOW WITH A RUN OPEN
