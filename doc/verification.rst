@@ -411,6 +411,10 @@ default build are listed in ``dv/top/tests.list``.
        last-seen time is written two ticks back must get no supervision
        frame in five ticks while a live entry gets one per tick, and the
        next frame from its source must take the counter held in the entry.
+   * - ``top_sup_lans_down``
+     - With ``SUP_INTERVAL`` at 0 the box must build one supervision frame
+       per tick (3 to 5 in 4 ticks), none while both LANs are disabled, and
+       one per tick again once LAN B returns.
    * - ``top_seq_core_reset``
      - An interlink SAN and the box (host frames from the box MAC) send
        before, during and after six core resets of one to 20 cycles, each
@@ -607,6 +611,53 @@ tests.
    * - ``top_min_skew_evict``
      - 2,048 frames of skew on 1,024 drop entries: 3,048 evictions (1,024 at
        least), 2,036 frames delivered twice and none three times.
+
+The figures below come from ``make test-NAME`` runs of the port, table,
+reset and audit tests on the tree that added them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Result
+   * - ``top_port_disable_lan``, ``top_port_disable_lan_shared``,
+       ``top_port_disable_lan_b``
+     - The disable landed 424 to 432 bytes into frame 7 of 12. That frame
+       finished whole with a good FCS, 4 frames were flushed, 20 refused and
+       15 dropped at the MAC.
+   * - ``top_port_disable_interlink``
+     - The disable landed 432 bytes into frame 8 of 12. It finished whole,
+       3 frames were flushed, 20 refused and 15 dropped at the MAC.
+   * - ``top_port_disable_brief``
+     - LAN A sent 7 of the 12 queued frames and flushed 5.
+   * - ``top_port_disable_receive``
+     - The frame caught by a disable was counted as received on LAN A and on
+       the interlink, but only 6 of 7 received LAN A frames made their LAN B
+       copy a discard, and LAN A sent 6 of 7 received interlink frames (known
+       failure). The enable rounds counted 5 received and 7 disabled, as
+       expected.
+   * - ``top_commit_max_len``
+     - The frame caught by each change was dropped as oversize when the
+       maximum fell and received when it rose, 6 of 12 each way.
+   * - ``top_both_out_of_window``
+     - 35 frames out of window, the same as the model, with no frame lost or
+       delivered twice.
+   * - ``top_proxy_forget``
+     - 5 supervision frames for the live proxy entry and none for the stale
+       one in 5 ticks. The stale entry's source took number 500.
+   * - ``top_sup_lans_down``
+     - 4 supervision frames built in 4 ticks with both LANs up, 0 with both
+       disabled, and 5 with LAN B back.
+   * - ``top_seq_core_reset``
+     - 461 SAN frames and 173 box frames reached the LANs over six core
+       resets, with numbers up to 556 and 189 and none repeated.
+   * - ``top_commit_threshold``
+     - LAN A sent 119 frames and refused 55, all while its threshold was
+       lowered. LAN B sent all 174.
+   * - ``top_audit_traffic``
+     - 292 reads of ``FREE_CELLS`` under traffic, at most 38 cells
+       allocated, no cell reclaimed and no frame lost.
 
 Compiling and starting a short test (``top_commit_pending``) took 4.7 s of
 wall time on the default build, 6.5 s on the min build and 6.1 s on the max

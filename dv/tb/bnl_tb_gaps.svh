@@ -906,6 +906,50 @@ task automatic test_proxy_forget();
   commit();
 endtask
 
+// SUPERVISION ROUNDS WITH BOTH LANS DOWN
+// SUP_INTERVAL 0 starts a round at every 65.536 us tick, and each round of
+// the box alone builds one frame. With both LANs disabled their links are
+// down and no round may start, and rounds must resume once they return.
+task automatic count_sup_rounds(string what, int ticks, int low, int high);
+  longint unsigned built[2];
+  read_box(MIB_SUP_TX, built[0]);
+  #(65_536.0 * ticks);
+  read_box(MIB_SUP_TX, built[1]);
+  $display("BNL_INFO %s: %0d supervision frames built in %0d ticks", what, built[1] - built[0],
+           ticks);
+  if (built[1] - built[0] < longint'(low) || built[1] - built[0] > longint'(high)) begin
+    tb_fail($sformatf(
+            "%s: %0d supervision frames built in %0d ticks, %0d to %0d expected",
+            what,
+            built[1] - built[0],
+            ticks,
+            low,
+            high
+            ));
+  end
+endtask
+
+task automatic test_sup_lans_down();
+  reg_write(RegSupInterval, 32'd0);
+  commit();
+  count_sup_rounds("both LANs up", 4, 3, 5);
+
+  step("both LANs disabled");
+  set_port_enable(4'b1100);
+  port_cycles(30);
+  drain();
+  count_sup_rounds("both LANs down", 4, 0, 0);
+
+  step("LAN B enabled again");
+  set_port_enable(4'b1110);
+  wait_usable(4'b0010);
+  count_sup_rounds("LAN B up", 4, 3, 5);
+  set_port_enable(4'b1111);
+  wait_usable(4'hF);
+  reg_write(RegSupInterval, 32'd30518);
+  commit();
+endtask
+
 // SEND COUNTERS ACROSS A CORE RESET
 // One interlink SAN and the box (host frames from the box MAC) send before,
 // during and after core resets of 20 cycles and of one cycle. The numbers on
