@@ -360,7 +360,6 @@ default build are listed in ``dv/top/tests.list``.
        each loss must be counted in its class counter, the losses must fall
        in the model's range, and higher-class frames must pass the backlog
        of the lowest (see below).
-
    * - ``top_port_disable_lan``, ``top_port_disable_lan_b``,
        ``top_port_disable_interlink``, ``top_port_disable_lan_shared``
      - Software disables one XGMII port through ``PORT_ENABLE`` in the middle
