@@ -321,3 +321,11 @@ tests were written from the interface note.
      - medium
      - Open. Found by ``top_port_disable_receive``.
      - ``top_port_disable_receive`` (known failure)
+   * - DR-33
+     - The host port is disabled while the host sends. Packets that arrive
+       on ``s_axis`` while ``LAN_STATUS`` shows the host port not usable are
+       sent on both LANs and counted as received, where they must be
+       dropped and counted in ``RX_DISABLED``.
+     - medium
+     - Open. Found by ``top_port_disable_host``.
+     - ``top_port_disable_host`` (known failure)

@@ -385,6 +385,12 @@ default build are listed in ``dv/top/tests.list``.
        must make its LAN B copy a discard, each interlink frame received
        must be sent on LAN A, and every LAN frame must reach the interlink
        once.
+   * - ``top_port_disable_host``
+     - The host sends long frames for both LANs with gaps between beats, and
+       the host port is disabled in the middle of one packet and enabled in
+       the middle of a later one. Every frame must leave on both LANs or be
+       counted in the host port's ``RX_DISABLED``, and every packet that
+       arrives whole while the port is disabled must be dropped.
    * - ``top_both_out_of_window``
      - One DAN restarts its numbering seven times outside a window of 512,
        with one LAN two or three frames ahead, so the copies of the trailing
@@ -636,6 +642,10 @@ reset and audit tests on the tree that added them.
        copy a discard, and LAN A sent 6 of 7 received interlink frames (known
        failure). The enable rounds counted 5 received and 7 disabled, as
        expected.
+   * - ``top_port_disable_host``
+     - All 12 host frames left on both LANs and none was counted as
+       disabled, though 3 arrived whole while the host port was disabled
+       (known failure).
    * - ``top_commit_max_len``
      - The frame caught by each change was dropped as oversize when the
        maximum fell and received when it rose, 6 of 12 each way.
@@ -840,6 +850,10 @@ The open issues of the regression are listed below.
   LAN B copy is delivered in its place, but an interlink frame is sent on
   neither LAN. The interface note allows the frame to be received or
   dropped, but a dropped one must be counted in ``MIB_RX_DISABLED``.
+- ``top_port_disable_host`` fails. Host frames that arrive on ``s_axis``
+  while the host port is disabled (``LAN_STATUS`` shows it not usable) are
+  sent on both LANs and counted in ``RX_FRAMES``, where the interface note
+  has them dropped and counted in ``MIB_RX_DISABLED``.
 - A corrected descriptor error is counted but not written back to the
   descriptor table, so a word with one flipped bit is corrected again on
   every read.

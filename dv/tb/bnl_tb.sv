@@ -1406,6 +1406,7 @@ module bnl_tb;
       "top_port_disable_interlink": test_port_disable(2, 0);
       "top_port_disable_brief": test_port_disable_brief();
       "top_port_disable_receive": test_port_disable_receive();
+      "top_port_disable_host": test_port_disable_host();
       "top_both_out_of_window": test_both_out_of_window();
       "top_supervision_learning": test_supervision_learning();
       "top_node_forget": test_node_forget();

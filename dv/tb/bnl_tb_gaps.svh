@@ -560,6 +560,65 @@ task automatic test_commit_max_len();
                           MIB_RX_OVERSIZE);
 endtask
 
+// HOST PORT DISABLED WHILE THE HOST SENDS
+// The host sends long frames for both LANs with gaps between beats, and
+// software disables the host port in the middle of one packet and enables it
+// in the middle of a later one. Every frame must either leave on both LANs
+// or be counted in the host port's RX_DISABLED, and the stream must keep
+// moving while the port is disabled.
+task automatic test_port_disable_host();
+  localparam int Frames = 12;
+  longint unsigned received[2];
+  longint unsigned disabled[2];
+  int sent_before[2];
+  int sent[2];
+  logic [31:0] status;
+  longint packets_at_disable;
+  longint packets_at_enable;
+
+  read_port_mib(3, MIB_RX_FRAMES, received[0]);
+  read_port_mib(3, MIB_RX_DISABLED, disabled[0]);
+  sent_before = '{model.frames_out[0], model.frames_out[1]};
+  model.check_counters = 0;
+  host_in.gap_percent = 50;
+  for (int i = 0; i < Frames; i++) push_host(new_frame(san_mac(252), 1400), 4'b0011, 1);
+
+  step("host port disabled in mid-packet");
+  while (!(host_in.packets_sent >= 4 && host_in.running)) @(posedge clk_core);
+  repeat (40) @(posedge clk_core);
+  set_port_enable(4'b0111);
+  packets_at_disable = host_in.packets_sent;
+  reg_read(RegLanStatus, status);
+  $display("BNL_INFO host port disabled after %0d packets, LAN status %h", host_in.packets_sent,
+           status);
+  if (status[11]) tb_fail($sformatf("host port usable while disabled, LAN status %h", status));
+
+  step("host port enabled in mid-packet");
+  while (!(host_in.packets_sent >= 8 && host_in.running)) @(posedge clk_core);
+  repeat (40) @(posedge clk_core);
+  packets_at_enable = host_in.packets_sent;
+  $display("BNL_INFO host port enabled after %0d packets", packets_at_enable);
+  set_port_enable(4'b1111);
+  drain();
+
+  read_port_mib(3, MIB_RX_FRAMES, received[1]);
+  read_port_mib(3, MIB_RX_DISABLED, disabled[1]);
+  for (int p = 0; p < 2; p++) sent[p] = model.frames_out[p] - sent_before[p];
+  $display("BNL_INFO host RX_FRAMES +%0d, RX_DISABLED +%0d of %0d, LAN A sent %0d, LAN B sent %0d",
+           received[1] - received[0], disabled[1] - disabled[0], Frames, sent[0], sent[1]);
+  if (longint'(sent[0]) + disabled[1] - disabled[0] != longint'(Frames) || sent[1] != sent[0]) begin
+    tb_fail("host frames neither sent on both LANs nor counted as disabled");
+  end
+  // packets that began and ended between the two commits
+  if (disabled[1] - disabled[0] < longint'(packets_at_enable - packets_at_disable - 1)) begin
+    tb_fail($sformatf(
+            "%0d host frames dropped, %0d arrived whole while the port was disabled",
+            disabled[1] - disabled[0],
+            packets_at_enable - packets_at_disable - 1
+            ));
+  end
+endtask
+
 // BOTH LANS OUT OF WINDOW WITH A RUN OPEN
 // One DAN restarts its numbering several times, far outside a window of
 // 512, with one LAN a few frames ahead of the other. The leading LAN opens a
