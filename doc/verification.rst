@@ -428,6 +428,11 @@ default build are listed in ``dv/top/tests.list``.
        the count of frames given, and the proxy entry must hold the next
        number. After a core and bus reset together both must start again
        from 0.
+   * - ``top_seq_refused_gap``
+     - An interlink SAN and the box send 5 frames each, 7 more while both
+       LANs are disabled and 5 after. The numbers on the LANs must be 0 to 4
+       and 12 to 16 for both, because each refused frame takes a number, and
+       the proxy entry must hold 17.
    * - ``top_commit_traffic``
      - Broadcast frames from both LANs and the interlink at line rate while
        the broadcast bit of ``HOST_FILTER`` is committed off, on and off

@@ -1413,6 +1413,7 @@ module bnl_tb;
       "top_proxy_forget": test_proxy_forget();
       "top_sup_lans_down": test_sup_lans_down();
       "top_seq_core_reset": test_seq_core_reset();
+      "top_seq_refused_gap": test_seq_refused_gap();
       "top_commit_traffic": test_commit_traffic();
       "top_commit_threshold": test_commit_threshold();
       "top_commit_max_len": test_commit_max_len();

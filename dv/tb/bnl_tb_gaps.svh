@@ -1221,6 +1221,76 @@ task automatic test_commit_threshold();
   end
 endtask
 
+// NUMBERS TAKEN BY REFUSED FRAMES
+// Frames refused by both LANs still take the next number of their counter,
+// so the numbers on the wire skip exactly the refused frames. Both LANs are
+// disabled while an interlink SAN and the box (host frames from the box MAC)
+// send.
+task automatic test_seq_refused_gap();
+  localparam int Before = 5;
+  localparam int Refused = 7;
+  localparam int After = 5;
+  logic [15:0] numbers[$];
+  logic [127:0] entry;
+  bit found;
+  int index;
+
+  model.seq_gaps_ok = 1;
+  model.check_counters = 0;
+  for (int i = 0; i < Before; i++) begin
+    push_interlink(253, random_length(64, 600));
+    push_host(new_frame(BoxMac, random_length(60, 600)), 4'b0000);
+  end
+  drain();
+
+  step("both LANs disabled");
+  set_port_enable(4'b1100);
+  port_cycles(30);
+  model.tolerant_port[0] = 1;
+  model.tolerant_port[1] = 1;
+  for (int i = 0; i < Refused; i++) begin
+    push_interlink(253, random_length(64, 600));
+    push_host(new_frame(BoxMac, random_length(60, 600)), 4'b0000);
+  end
+  drain();
+
+  step("both LANs enabled again");
+  set_port_enable(4'b1111);
+  wait_usable(4'hF);
+  model.tolerant_port[0] = 0;
+  model.tolerant_port[1] = 0;
+  for (int i = 0; i < After; i++) begin
+    push_interlink(253, random_length(64, 600));
+    push_host(new_frame(BoxMac, random_length(60, 600)), 4'b0000);
+  end
+  drain();
+
+  for (int source = 0; source < 2; source++) begin
+    mac_t mac;
+    mac = source == 0 ? san_mac(253) : BoxMac;
+    lan_numbers(mac, numbers);
+    $display("BNL_INFO %h: %0d frames on the LANs, numbers %0d to %0d", mac, numbers.size(),
+             numbers.size() > 0 ? numbers[0] : -1, numbers.size() > 0 ? numbers[$] : -1);
+    if (numbers.size() != Before + After) begin
+      tb_fail($sformatf(
+              "%h: %0d frames on the LANs, %0d expected", mac, numbers.size(), Before + After));
+      continue;
+    end
+    for (int i = 0; i < Before + After; i++) begin
+      logic [15:0] expected;
+      expected = 16'(i < Before ? i : i + Refused);
+      if (numbers[i] != expected) begin
+        tb_fail($sformatf("%h: frame %0d numbered %0d, %0d expected", mac, i, numbers[i], expected
+                ));
+      end
+    end
+  end
+  proxy_entry(san_mac(253), found, index, entry);
+  if (!found || entry[63:48] != 16'(Before + Refused + After)) begin
+    tb_fail($sformatf("proxy entry of %h reads %h", san_mac(253), entry));
+  end
+endtask
+
 // COMMIT DURING TRAFFIC
 // Broadcast frames from all three ports run at line rate while software
 // turns the broadcast bit of HOST_FILTER off and on again. Frames that end
