@@ -411,6 +411,11 @@ default build are listed in ``dv/top/tests.list``.
      - With ``NODE_FORGET`` at 1, a node whose last-seen times on both LANs
        are written five ticks back must be removed by the scrubber within ten
        passes (200 µs), and a node seen in the present tick must stay.
+   * - ``top_drop_forget``
+     - With ``DROP_FORGET`` at 2 ticks, the drop entry of a copy that only
+       LAN A sent must be found at once and gone five ticks later, its late
+       LAN B copy must then be delivered, and copies that arrive together
+       must still be discarded.
    * - ``top_proxy_forget``
      - With ``PROXY_FORGET`` at 1 and scrubbing off, a proxy entry whose
        last-seen time is written two ticks back must get no supervision
@@ -847,8 +852,9 @@ The open issues of the regression are listed below.
   five ticks old, with ``NODE_FORGET`` at 1, is still valid after ten
   scrubber passes (200 µs), where the interface note has the scrubber remove
   it. The test writes the old times through table access and takes ages
-  modulo 2\ :sup:`16` ticks. A proxy entry written the same way is treated as
-  expired (``top_proxy_forget`` passes).
+  modulo 2\ :sup:`16` ticks, as for a node seen just before the 16-bit tick
+  wraps (every 18.3 minutes). A proxy entry written the same way is treated
+  as expired (``top_proxy_forget`` passes).
 - ``top_port_disable_receive`` fails. When LAN A or the interlink is
   disabled in the middle of a received frame, that frame is counted in the
   port's ``RX_FRAMES`` and then lost, with no drop counted. From LAN A its

@@ -1009,6 +1009,55 @@ task automatic test_sup_lans_down();
   commit();
 endtask
 
+// DROP ENTRY PAST ITS FORGET TIME
+// With DROP_FORGET at 2 ticks of 65.536 us, the entry of a copy that only
+// LAN A sent must be gone after five ticks, so its late LAN B copy is
+// delivered as a new frame. Copies that arrive together are still
+// discarded.
+task automatic drop_search(logic [15:0] seq, output bit found, output logic [127:0] entry);
+  bit error;
+  table_access(TABLE_DROP, TABLE_OP_SEARCH, 0, {56'd0, 8'd0, seq, dan_mac(254)}, found, error,
+               entry);
+  if (error) tb_fail("drop search met an uncorrectable entry");
+endtask
+
+task automatic test_drop_forget();
+  byte_q_t stored;
+  xgmii_item late;
+  logic [127:0] entry;
+  bit found;
+
+  reg_write(RegDropForget, 32'd2);
+  commit();
+  void'(push_pair(254, 200));
+  drain();
+
+  step("copy on LAN A alone");
+  next_seq[254] = 16'd2;
+  stored = new_frame(dan_mac(254), 200 - FcsBytes - Trailer);
+  push_port(0, new_item(with_fcs(add_trailer(stored, 16'd1, 4'hA))));
+  drain();
+  drop_search(16'd1, found, entry);
+  if (!found || entry[72] != 1'b0) tb_fail($sformatf("drop entry of the LAN A copy: %h", entry));
+
+  step("five ticks later");
+  #(5 * 65_536.0);
+  drop_search(16'd1, found, entry);
+  if (found) tb_fail($sformatf("drop entry past DROP_FORGET still found: %h", entry));
+
+  // the model keeps no forget time, so the late copy is modelled here
+  step("late copy on LAN B");
+  late = new_item(with_fcs(add_trailer(stored, 16'd1, 4'hB)));
+  late.unmodelled = 1;
+  count_received(1, late);
+  model.expect_frame(2, model.key(pad60(stored)), 0);
+  push_port(1, late);
+  drain();
+
+  step("copies together");
+  for (int i = 0; i < 20; i++) void'(push_pair(254, random_length(64, 400)));
+endtask
+
 // SEND COUNTERS ACROSS A CORE RESET
 // One interlink SAN and the box (host frames from the box MAC) send before,
 // during and after core resets of 20 cycles and of one cycle. The numbers on
