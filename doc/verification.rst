@@ -407,6 +407,11 @@ default build are listed in ``dv/top/tests.list``.
        the node's last-seen times written five ticks back, a supervision
        frame on LAN B must bring that LAN's time to the present and leave
        LAN A's.
+   * - ``top_node_counts``
+     - 300 pairs of one DAN carry the other LAN's identifier and 140 of its
+       LAN A frames a trailer-like tail with a wrong size. The node entry
+       must show both wrong-LAN counts at 255 and the size-mismatch count at
+       127, and the MIB counters must match the model.
    * - ``top_node_forget``
      - With ``NODE_FORGET`` at 1, a node whose last-seen times on both LANs
        are written five ticks back must be removed by the scrubber within ten

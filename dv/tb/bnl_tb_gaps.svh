@@ -1058,6 +1058,48 @@ task automatic test_drop_forget();
   for (int i = 0; i < 20; i++) void'(push_pair(254, random_length(64, 400)));
 endtask
 
+// NODE COUNTS SATURATE
+// 300 pairs of one DAN carry the other LAN's identifier, and 140 frames of
+// it on LAN A carry a trailer-like tail with a wrong size. The node entry
+// must show both wrong-LAN counts at 255 and the size-mismatch count at 127,
+// while the MIB counters count every frame.
+task automatic test_node_counts();
+  localparam int WrongPairs = 300;
+  localparam int Mismatches = 140;
+  bit found;
+  logic [127:0] entry;
+
+  for (int i = 0; i < WrongPairs; i++) begin
+    byte_q_t stored;
+    logic [15:0] seq;
+    seq = next_seq.exists(255) ? next_seq[255] : 16'd0;
+    next_seq[255] = seq + 16'd1;
+    stored = new_frame(dan_mac(255), random_length(54, 120));
+    push_port(0, new_item(with_fcs(add_trailer(stored, seq, 4'hB))));
+    push_port(1, new_item(with_fcs(add_trailer(stored, seq, 4'hA))));
+  end
+  for (int i = 0; i < Mismatches; i++) begin
+    byte_q_t framed;
+    framed = add_trailer(new_frame(dan_mac(255), random_length(54, 120)), 16'(1000 + i), 4'hA);
+    framed[framed.size()-3] = framed[framed.size()-3] + 8'd1;
+    push_port(0, new_item(with_fcs(framed)));
+  end
+  drain();
+
+  node_entry(dan_mac(255), found, entry);
+  $display("BNL_INFO node counts: wrong LAN A %0d, wrong LAN B %0d, size mismatch %0d, DAN %0d",
+           entry[79:72], entry[87:80], entry[94:88], entry[95]);
+  if (!found || entry[79:72] != 8'd255 || entry[87:80] != 8'd255 || entry[94:88] != 7'd127 ||
+      !entry[95]) begin
+    tb_fail($sformatf(
+            "node entry %h after %0d wrong-LAN pairs and %0d size mismatches",
+            entry,
+            WrongPairs,
+            Mismatches
+            ));
+  end
+endtask
+
 // SEND COUNTERS ACROSS A CORE RESET
 // One interlink SAN and the box (host frames from the box MAC) send before,
 // during and after core resets of 20 cycles and of one cycle. The numbers on
