@@ -412,6 +412,11 @@ default build are listed in ``dv/top/tests.list``.
        LAN A frames a trailer-like tail with a wrong size. The node entry
        must show both wrong-LAN counts at 255 and the size-mismatch count at
        127, and the MIB counters must match the model.
+   * - ``top_tables_full``
+     - One eighth more SANs than proxy entries send on the interlink, and one
+       eighth more DANs than node entries on both LANs, all live. Each table
+       must count at least the surplus as evictions, every SAN's first frame
+       must be numbered 0, and every frame must be delivered once.
    * - ``top_node_forget``
      - With ``NODE_FORGET`` at 1, a node whose last-seen times on both LANs
        are written five ticks back must be removed by the scrubber within ten
@@ -673,6 +678,9 @@ reset and audit tests on the tree that added them.
    * - ``top_sup_lans_down``
      - 4 supervision frames built in 4 ticks with both LANs up, 0 with both
        disabled, and 5 with LAN B back.
+   * - ``top_tables_full``
+     - 576 SANs left 64 proxy evictions (the surplus exactly), and 1,152
+       DANs 152 node evictions (128 at least).
    * - ``top_seq_core_reset``
      - 461 SAN frames and 173 box frames reached the LANs over six core
        resets, with numbers up to 556 and 189 and none repeated.

@@ -1412,6 +1412,7 @@ module bnl_tb;
       "top_node_forget": test_node_forget();
       "top_drop_forget": test_drop_forget();
       "top_node_counts": test_node_counts();
+      "top_tables_full": test_tables_full();
       "top_proxy_forget": test_proxy_forget();
       "top_sup_lans_down": test_sup_lans_down();
       "top_seq_core_reset": test_seq_core_reset();

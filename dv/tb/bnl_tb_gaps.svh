@@ -1100,6 +1100,51 @@ task automatic test_node_counts();
   end
 endtask
 
+// NODE AND PROXY TABLES OVERFILLED
+// More SANs send on the interlink than the proxy table holds, and more DANs
+// on both LANs than the node table holds, all within their forget times.
+// Each table must count at least the surplus as evictions, every SAN's
+// first frame must be numbered 0, and every frame must be delivered once.
+task automatic test_tables_full();
+  int sans;
+  int dans;
+  longint unsigned proxy_evictions;
+  longint unsigned node_evictions;
+  int misnumbered;
+
+  sans = ProxyEntries + ProxyEntries / 8;
+  dans = NodeEntries + NodeEntries / 8;
+  lan_b_in.paused = 1;
+  for (int i = 0; i < dans; i++) begin
+    void'(push_pair(1000 + i, 64));
+    if (i < sans) push_interlink(1000 + i, 64);
+  end
+  wait_sent(0, 3);
+  lan_b_in.paused = 0;
+  drain();
+
+  read_box(MIB_PROXY_EVICTIONS, proxy_evictions);
+  read_box(MIB_NODE_EVICTIONS, node_evictions);
+  misnumbered = 0;
+  for (int i = 0; i < sans; i++) begin
+    logic [15:0] numbers[$];
+    lan_numbers(san_mac(1000 + i), numbers);
+    if (numbers.size() != 1 || numbers[0] != 16'd0) misnumbered++;
+  end
+  $display("BNL_INFO %0d SANs, %0d proxy evictions; %0d DANs, %0d node evictions", sans,
+           proxy_evictions, dans, node_evictions);
+  if (proxy_evictions < longint'(sans - ProxyEntries) || proxy_evictions > longint'(sans)) begin
+    tb_fail($sformatf(
+            "%0d proxy evictions for %0d SANs in %0d entries", proxy_evictions, sans, ProxyEntries
+            ));
+  end
+  if (node_evictions < longint'(dans - NodeEntries) || node_evictions > longint'(2 * dans)) begin
+    tb_fail($sformatf(
+            "%0d node evictions for %0d DANs in %0d entries", node_evictions, dans, NodeEntries));
+  end
+  if (misnumbered != 0) tb_fail($sformatf("%0d SANs not numbered from 0", misnumbered));
+endtask
+
 // SEND COUNTERS ACROSS A CORE RESET
 // One interlink SAN and the box (host frames from the box MAC) send before,
 // during and after core resets of 20 cycles and of one cycle. The numbers on
