@@ -1,5 +1,5 @@
-// Port disable, resynchronization, learning, counter store, commit and audit
-// tests of the top-level testbench.
+// Port enable, table, sequence-number, commit and audit tests of the
+// top-level testbench.
 // Register reads return whole words, of which a test checks some fields.
 /* verilator lint_off UNUSEDSIGNAL */
 
