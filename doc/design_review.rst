@@ -35,6 +35,12 @@ tests were written from the interface note.
        error, and requires every frame intact and nothing reclaimed. It does
        not force a sweep into the exact cycles of a pick, a drop or a
        commit, which the proof and the unit tests cover.
+     - ``bufmgr_audit_light``, ``bufmgr_audit_heavy``, and the formal job
+       ``bnl_bufmgr_audit.sby`` (no reclaim of an uncommitted or live cell,
+       bounded at 20 cycles on 4 cells). ``top_ecc_descriptor`` covers in
+       part, with the audit running every 20,000 cycles under traffic, and
+       ``top_audit_traffic`` runs it every 2,000 cycles throughout random
+       traffic on all four ports.
    * - DR-2
      - A DAN restarts its sequence from 30,000 to 0. Both copies are out of
        window, the highest stays, and every frame is delivered twice for
@@ -359,3 +365,29 @@ tests were written from the interface note.
      - The engine and decision tests and the bounded check, unchanged
        (``tables_engine_*``, ``tables_decide_*``, ``bnl_hash_table.sby``
        task ``bmc``)
+   * - DR-31
+     - A node's last-seen times on both LANs are five ticks old and
+       ``NODE_FORGET`` is 1. The interface note has the scrubber remove the
+       entry within a pass, but it is still valid after ten passes. A proxy
+       entry aged the same way is treated as expired.
+     - medium
+     - Open. Found by ``top_node_forget``, which writes the old times
+       through table access because one tick is 16.777 ms.
+     - ``top_node_forget`` (known failure)
+   * - DR-32
+     - LAN A or the interlink is disabled while it is 500 bytes into a
+       received frame. The frame is counted in ``RX_FRAMES`` as received,
+       yet it goes no further and no drop counter counts it. From LAN A its
+       LAN B copy is delivered in its place, but the interlink frame is sent
+       on neither LAN.
+     - medium
+     - Open. Found by ``top_port_disable_receive``.
+     - ``top_port_disable_receive`` (known failure)
+   * - DR-33
+     - The host port is disabled while the host sends. Packets that arrive
+       on ``s_axis`` while ``LAN_STATUS`` shows the host port not usable are
+       sent on both LANs and counted as received, where they must be
+       dropped and counted in ``RX_DISABLED``.
+     - medium
+     - Open. Found by ``top_port_disable_host``.
+     - ``top_port_disable_host`` (known failure)

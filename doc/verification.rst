@@ -384,6 +384,124 @@ default build are listed in ``dv/top/tests.list``.
        each loss must be counted in its class counter, the losses must fall
        in the model's range, and higher-class frames must pass the backlog
        of the lowest (see below).
+   * - ``top_port_disable_lan``, ``top_port_disable_lan_b``,
+       ``top_port_disable_interlink``, ``top_port_disable_lan_shared``
+     - Software disables one XGMII port through ``PORT_ENABLE`` in the middle
+       of a long host frame with eleven more queued for it (for both LANs in
+       the shared form). That frame must finish whole with a good FCS, the
+       frames behind it must be counted in ``MIB_FLUSHED`` and never sent,
+       frames arriving at the port must be counted in ``MIB_RX_DISABLED``,
+       frames given to it meanwhile must be refused, and the cells must
+       return. The other ports must lose nothing (LAN B must send every
+       shared frame), and the port must carry traffic both ways once enabled
+       again.
+   * - ``top_port_disable_brief``
+     - LAN A is disabled and enabled again by two commits back to back while
+       it sends from a queue shared with LAN B. Each queued frame must be
+       sent whole or counted as flushed, LAN B must send all of them, and
+       the frames given afterwards must all be sent.
+   * - ``top_port_disable_receive``
+     - LAN A receives long frames with the LAN B copies three frames behind,
+       then the interlink receives long frames. For each port, one round
+       disables it in the middle of a frame and another enables it in the
+       middle of one. Every frame must be counted once, as received or as
+       disabled, and never as a receive error, each LAN A frame received
+       must make its LAN B copy a discard, each interlink frame received
+       must be sent on LAN A, and every LAN frame must reach the interlink
+       once.
+   * - ``top_port_disable_host``
+     - The host sends long frames for both LANs with gaps between beats, and
+       the host port is disabled in the middle of one packet and enabled in
+       the middle of a later one. Every frame must leave on both LANs or be
+       counted in the host port's ``RX_DISABLED``, and every packet that
+       arrives whole while the port is disabled must be dropped.
+   * - ``top_both_out_of_window``
+     - One DAN restarts its numbering seven times outside a window of 512,
+       with one LAN two or three frames ahead, so the copies of the trailing
+       LAN arrive out of window while the leading LAN's resynchronization
+       run is open. The rounds include a stray frame on the trailing LAN, a
+       restart across the wrap, runs left open on both LANs and a loss on
+       each LAN. Every unique frame must reach the interlink once, and
+       ``MIB_OUT_OF_WINDOW`` and the node entry's highest number and wrap
+       count must match the model.
+   * - ``top_supervision_learning``
+     - Supervision frames received on the LANs (TLV1 types 20 and 21) must
+       make a new node, and a node learned as a SAN, a DAN in the node
+       table, read by table search, and be counted in ``MIB_SUP_RX``. With
+       the node's last-seen times written five ticks back, a supervision
+       frame on LAN B must bring that LAN's time to the present and leave
+       LAN A's.
+   * - ``top_node_counts``
+     - 300 pairs of one DAN carry the other LAN's identifier and 140 of its
+       LAN A frames a trailer-like tail with a wrong size. The node entry
+       must show both wrong-LAN counts at 255 and the size-mismatch count at
+       127, and the MIB counters must match the model.
+   * - ``top_tables_full``
+     - One eighth more SANs than proxy entries send on the interlink, and one
+       eighth more DANs than node entries on both LANs, all live. Each table
+       must count at least the surplus as evictions, every SAN's first frame
+       must be numbered 0, and every frame must be delivered once.
+   * - ``top_node_forget``
+     - With ``NODE_FORGET`` at 1, a node whose last-seen times on both LANs
+       are written five ticks back must be removed by the scrubber within ten
+       passes (200 µs), and a node seen in the present tick must stay.
+   * - ``top_drop_forget``
+     - With ``DROP_FORGET`` at 2 ticks, the drop entry of a copy that only
+       LAN A sent must be found at once and gone five ticks later, its late
+       LAN B copy must then be delivered, and copies that arrive together
+       must still be discarded.
+   * - ``top_proxy_forget``
+     - With ``PROXY_FORGET`` at 1 and scrubbing off, a proxy entry whose
+       last-seen time is written two ticks back must get no supervision
+       frame in five ticks while a live entry gets one per tick, and the
+       next frame from its source must take the counter held in the entry.
+   * - ``top_sup_lans_down``
+     - With ``SUP_INTERVAL`` at 0 the box must build one supervision frame
+       per tick (3 to 5 in 4 ticks), none while both LANs are disabled, and
+       one per tick again once LAN B returns.
+   * - ``top_seq_core_reset``
+     - An interlink SAN and the box (host frames from the box MAC) send
+       before, during and after six core resets of one to 20 cycles, each
+       at a random cycle among the frames. The numbers on the LANs must rise
+       without a repeat, the numbers after each reset must continue within
+       the count of frames given, and the proxy entry must hold the next
+       number. After a core and bus reset together both must start again
+       from 0.
+   * - ``top_seq_refused_gap``
+     - An interlink SAN and the box send 5 frames each, 7 more while both
+       LANs are disabled and 5 after. The numbers on the LANs must be 0 to 4
+       and 12 to 16 for both, because each refused frame takes a number, and
+       the proxy entry must hold 17.
+   * - ``top_commit_traffic``
+     - Broadcast frames from both LANs and the interlink at line rate while
+       the broadcast bit of ``HOST_FILTER`` is committed off, on and off
+       again. A frame that ends at the pins after a commit has been answered
+       must follow the new value. Frames that end from 200 ns before the
+       commit to four port cycles after its answer may follow either.
+   * - ``top_commit_threshold``
+     - Host and interlink frames build a backlog in class 0 of both LANs, and
+       the class 0 threshold of LAN A is committed at 8 cells, far below what
+       it holds, then raised again. Every frame LAN A does not send must be
+       counted as a refusal, some must be refused, LAN B must send every
+       frame, and the cells must return.
+   * - ``top_commit_max_len``
+     - The interlink's ``MAX_LEN`` is committed at 900 bytes in the middle of
+       a received frame of 1,000 bytes or more, and at 1,522 in the middle
+       of a later one. Every frame must be counted once, as received or as
+       oversize, and each one received must be sent on LAN A.
+   * - ``top_audit_traffic``
+     - The leak audit every 2,000 core cycles while 1,200 LAN pairs, 600
+       interlink frames and 200 host frames of random length run. Free and
+       allocated cells, read every 2 µs, must add up to the total, no cell
+       may be reclaimed, and no frame may be lost.
+   * - ``top_lan_b_fail_live_audit``
+     - ``top_lan_b_fail_live`` with the leak audit every 1,000 core cycles
+       (``+audit_interval``, which any test takes).
+   * - ``top_random_start_lan_to_interlink``,
+       ``top_random_start_interlink_to_lans``
+     - ``top_lan_to_interlink`` and ``top_interlink_to_lans`` with the state
+       of ``bnl_top`` starting from random two-state values instead of
+       unknown ones (the simulator's two-state option, seeds 77 and 78).
 
 The min and max builds run the main path both ways, an uncorrectable buffer
 word in a frame queued for both LANs (as ``top_ecc_buffer_double``) and
@@ -464,13 +582,10 @@ Planned tests
 
 These top-level tests are planned and not yet written:
 
-- supervision learning of DANs, and the proxy-entry timeout
-- register access rules, a commit during traffic and the scope of each
-  counter
-- the leak audit running throughout a long run under traffic
-- sequence numbers that continue across a core reset, which waits for the
-  send-counter store
-- a top-level run from a random initial state
+- register access rules and the scope of each counter
+- ageing of node and proxy entries by the tick counter itself, which takes
+  at least 16.777 ms of simulated time (``top_node_forget`` and
+  ``top_proxy_forget`` write old last-seen times instead)
 
 Results
 -------
@@ -545,6 +660,60 @@ tests.
    * - ``top_min_skew_evict``
      - 2,048 frames of skew on 1,024 drop entries: 3,048 evictions (1,024 at
        least), 2,036 frames delivered twice and none three times.
+
+The figures below come from ``make test-NAME`` runs of the port, table,
+reset and audit tests on the tree that added them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Result
+   * - ``top_port_disable_lan``, ``top_port_disable_lan_shared``,
+       ``top_port_disable_lan_b``
+     - The disable landed 424 to 432 bytes into frame 7 of 12. That frame
+       finished whole with a good FCS, 4 frames were flushed, 20 refused and
+       15 dropped at the MAC.
+   * - ``top_port_disable_interlink``
+     - The disable landed 432 bytes into frame 8 of 12. It finished whole,
+       3 frames were flushed, 20 refused and 15 dropped at the MAC.
+   * - ``top_port_disable_brief``
+     - LAN A sent 7 of the 12 queued frames and flushed 5.
+   * - ``top_port_disable_receive``
+     - The frame caught by a disable was counted as received on LAN A and on
+       the interlink, but only 6 of 7 received LAN A frames made their LAN B
+       copy a discard, and LAN A sent 6 of 7 received interlink frames (known
+       failure). The enable rounds counted 5 received and 7 disabled, as
+       expected.
+   * - ``top_port_disable_host``
+     - All 12 host frames left on both LANs and none was counted as
+       disabled, though 3 arrived whole while the host port was disabled
+       (known failure).
+   * - ``top_commit_max_len``
+     - The frame caught by each change was dropped as oversize when the
+       maximum fell and received when it rose, 6 of 12 each way.
+   * - ``top_both_out_of_window``
+     - 35 frames out of window, the same as the model, with no frame lost or
+       delivered twice.
+   * - ``top_proxy_forget``
+     - 5 supervision frames for the live proxy entry and none for the stale
+       one in 5 ticks. The stale entry's source took number 500.
+   * - ``top_sup_lans_down``
+     - 4 supervision frames built in 4 ticks with both LANs up, 0 with both
+       disabled, and 5 with LAN B back.
+   * - ``top_tables_full``
+     - 576 SANs left 64 proxy evictions (the surplus exactly), and 1,152
+       DANs 152 node evictions (128 at least).
+   * - ``top_seq_core_reset``
+     - 461 SAN frames and 173 box frames reached the LANs over six core
+       resets, with numbers up to 556 and 189 and none repeated.
+   * - ``top_commit_threshold``
+     - LAN A sent 119 frames and refused 55, all while its threshold was
+       lowered. LAN B sent all 174.
+   * - ``top_audit_traffic``
+     - 292 reads of ``FREE_CELLS`` under traffic, at most 38 cells
+       allocated, no cell reclaimed and no frame lost.
 
 Compiling and starting a short test (``top_commit_pending``) took 4.7 s of
 wall time on the default build, 6.5 s on the min build and 6.1 s on the max
@@ -835,6 +1004,27 @@ The open issues of the regression are listed below.
   buffer-manager jobs and is not affected.
 - Cell conservation is proved without a bound only on 4 cells. On 32 cells
   the check is bounded at 12 cycles, short of the first release.
+  worst same-set load with the host and table reads added, and pass.
+- ``top_node_forget`` fails. A node whose last-seen times on both LANs are
+  five ticks old, with ``NODE_FORGET`` at 1, is still valid after ten
+  scrubber passes (200 µs), where the interface note has the scrubber remove
+  it. The test writes the old times through table access and takes ages
+  modulo 2\ :sup:`16` ticks, as for a node seen just before the 16-bit tick
+  wraps (every 18.3 minutes). A proxy entry written the same way is treated
+  as expired (``top_proxy_forget`` passes).
+- ``top_port_disable_receive`` fails. When LAN A or the interlink is
+  disabled in the middle of a received frame, that frame is counted in the
+  port's ``RX_FRAMES`` and then lost, with no drop counted. From LAN A its
+  LAN B copy is delivered in its place, but an interlink frame is sent on
+  neither LAN. The interface note allows the frame to be received or
+  dropped, but a dropped one must be counted in ``MIB_RX_DISABLED``.
+- ``top_port_disable_host`` fails. Host frames that arrive on ``s_axis``
+  while the host port is disabled (``LAN_STATUS`` shows it not usable) are
+  sent on both LANs and counted in ``RX_FRAMES``, where the interface note
+  has them dropped and counted in ``MIB_RX_DISABLED``.
+- A corrected descriptor error is counted but not written back to the
+  descriptor table, so a word with one flipped bit is corrected again on
+  every read.
 - Supervision frames that the host sends take the highest class, like those
   the box builds, because the admission request cannot tell them apart.
 - The release flow is incomplete. The routed equivalence proofs and

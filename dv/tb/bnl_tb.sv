@@ -332,7 +332,10 @@ module bnl_tb;
   always @(posedge interlink_clk) begin
     while (interlink_in.done.size() > 0) begin
       automatic xgmii_item item = interlink_in.done.pop_front();
-      model.interlink_in(item.data, item.code_error_at >= 0, item.tolerant, item.truncate_at >= 0);
+      if (!item.unmodelled) begin
+        model.interlink_in(item.data, item.code_error_at >= 0, item.tolerant,
+                           item.truncate_at >= 0);
+      end
     end
   end
 
@@ -1343,6 +1346,7 @@ module bnl_tb;
   `include "bnl_tb_control.svh"
   `include "bnl_tb_egress.svh"
   `include "bnl_tb_traffic.svh"
+  `include "bnl_tb_gaps.svh"
 
   task automatic run_test(string name);
     case (name)
@@ -1397,12 +1401,34 @@ module bnl_tb;
       "top_worst_rate": test_worst_rate();
       "top_lan_b_fail_live": test_lan_fail_live(1);
       "top_lan_a_fail_live": test_lan_fail_live(0);
+      "top_port_disable_lan": test_port_disable(0, 0);
+      "top_port_disable_lan_shared": test_port_disable(0, 1);
+      "top_port_disable_lan_b": test_port_disable(1, 0);
+      "top_port_disable_interlink": test_port_disable(2, 0);
+      "top_port_disable_brief": test_port_disable_brief();
+      "top_port_disable_receive": test_port_disable_receive();
+      "top_port_disable_host": test_port_disable_host();
+      "top_both_out_of_window": test_both_out_of_window();
+      "top_supervision_learning": test_supervision_learning();
+      "top_node_forget": test_node_forget();
+      "top_drop_forget": test_drop_forget();
+      "top_node_counts": test_node_counts();
+      "top_tables_full": test_tables_full();
+      "top_proxy_forget": test_proxy_forget();
+      "top_sup_lans_down": test_sup_lans_down();
+      "top_seq_core_reset": test_seq_core_reset();
+      "top_seq_refused_gap": test_seq_refused_gap();
+      "top_commit_traffic": test_commit_traffic();
+      "top_commit_threshold": test_commit_threshold();
+      "top_commit_max_len": test_commit_max_len();
+      "top_audit_traffic": test_audit_traffic();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
 
   initial begin
     string names[4];
+    int audit_interval;
     model = new();
     void'($value$plusargs("test=%s", test_name));
     pcap_name = test_name;
@@ -1418,6 +1444,7 @@ module bnl_tb;
       end
     end
     power_up();
+    if ($value$plusargs("audit_interval=%d", audit_interval)) set_audit_interval(audit_interval);
     run_test(test_name);
     finish_test();
   end
