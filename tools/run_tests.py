@@ -63,6 +63,19 @@ def read_known_failures():
     return known
 
 
+def simulator_words(test):
+    """Plusargs pass as they are. random_start=MODULE starts that module's state
+    from random two-state values drawn from the test's seed."""
+    words = []
+    for word in test["plusargs"]:
+        if word.startswith("random_start="):
+            words += ["--two-state=random:" + test["seed"], "--two-state-module",
+                      word.split("=", 1)[1]]
+        else:
+            words.append(word)
+    return words
+
+
 def run_one(test, build_dir, timeout, elab_first):
     log_path = os.path.join(build_dir, test["name"] + ".log")
     sources = top_level_sources(test["unit"])
@@ -76,7 +89,7 @@ def run_one(test, build_dir, timeout, elab_first):
                 handle.write(elab.stdout)
             return test["name"], "BUILD ERROR", time.time() - started, log_path, []
     command = ["poppy", "sim"] + sources + ["--seed", test["seed"]]
-    command += ["+bnl_out_dir=" + build_dir] + test["plusargs"]
+    command += ["+bnl_out_dir=" + build_dir] + simulator_words(test)
     try:
         result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE,
                                 stderr=subprocess.STDOUT, timeout=timeout, text=True,
