@@ -545,9 +545,15 @@ module bnl_tb;
   // POWER-UP
   task automatic power_up();
     logic [31:0] value;
+    // The block samples its core resets one edge after the pins, so the bound
+    // checkers see no reset at the first edge of a random start. They are held
+    // off until the registered reset has been taken.
+    $assertoff(0, dut);
     fork
       begin
-        repeat (16) @(posedge clk_core);
+        repeat (2) @(posedge clk_core);
+        $asserton(0, dut);
+        repeat (14) @(posedge clk_core);
         rst_core <= 1'b0;
         rst_bus  <= 1'b0;
       end
