@@ -381,8 +381,13 @@ tests were written from the interface note.
        LAN B copy is delivered in its place, but the interlink frame is sent
        on neither LAN.
      - medium
-     - Open. Found by ``top_port_disable_receive``.
-     - ``top_port_disable_receive`` (known failure)
+     - The ingress arbiter gated the ports with their usable state, which
+       includes the enable, so it closed the open frame with an error word
+       and discarded the frames still in the port FIFO. It now follows the
+       link state alone and leaves the enable to the MAC, which applies it
+       at frame starts and counts its drops. A frame that the MAC has passed
+       and counted is carried through.
+     - ``top_port_disable_receive``
    * - DR-33
      - The host port is disabled while the host sends. Packets that arrive
        on ``s_axis`` while ``LAN_STATUS`` shows the host port not usable are

@@ -446,7 +446,9 @@ here.
   old or the new value of any field that changed.
 - A new port enable or maximum length reaches the port domain through the
   configuration handshake within 10 port cycles, and a frame being received
-  meanwhile may be checked against either value.
+  meanwhile may be checked against either value. The receiver applies the
+  enable at each frame start, and a frame that it passes to the core is
+  carried through a disable that follows.
 - Disabling a port lets the frame it is sending finish. Its queued frames
   are flushed and counted in ``MIB_FLUSHED``, and frames that arrive on it are
   dropped and counted in ``MIB_RX_DISABLED``.

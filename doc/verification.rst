@@ -681,11 +681,10 @@ reset and audit tests on the tree that added them.
    * - ``top_port_disable_brief``
      - LAN A sent 7 of the 12 queued frames and flushed 5.
    * - ``top_port_disable_receive``
-     - The frame caught by a disable was counted as received on LAN A and on
-       the interlink, but only 6 of 7 received LAN A frames made their LAN B
-       copy a discard, and LAN A sent 6 of 7 received interlink frames (known
-       failure). The enable rounds counted 5 received and 7 disabled, as
-       expected.
+     - The frame caught by a disable was received whole on LAN A and on the
+       interlink. Each port counted 7 received and 5 disabled, all 7 LAN A
+       frames made their LAN B copy a discard, and LAN A sent all 7 interlink
+       frames. The enable rounds counted 5 received and 7 disabled.
    * - ``top_port_disable_host``
      - All 12 host frames left on both LANs and none was counted as
        disabled, though 3 arrived whole while the host port was disabled
@@ -1012,12 +1011,6 @@ The open issues of the regression are listed below.
   modulo 2\ :sup:`16` ticks, as for a node seen just before the 16-bit tick
   wraps (every 18.3 minutes). A proxy entry written the same way is treated
   as expired (``top_proxy_forget`` passes).
-- ``top_port_disable_receive`` fails. When LAN A or the interlink is
-  disabled in the middle of a received frame, that frame is counted in the
-  port's ``RX_FRAMES`` and then lost, with no drop counted. From LAN A its
-  LAN B copy is delivered in its place, but an interlink frame is sent on
-  neither LAN. The interface note allows the frame to be received or
-  dropped, but a dropped one must be counted in ``MIB_RX_DISABLED``.
 - ``top_port_disable_host`` fails. Host frames that arrive on ``s_axis``
   while the host port is disabled (``LAN_STATUS`` shows it not usable) are
   sent on both LANs and counted in ``RX_FRAMES``, where the interface note

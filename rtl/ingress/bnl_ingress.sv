@@ -58,7 +58,7 @@ module bnl_ingress
       .sup_valid   (sup_rx.valid),
       .sup_word    (sup_rx.word),
       .sup_ready   (sup_rx.ready),
-      .link_up     (link.up),
+      .link_good   (link.good),
       .room        (wr.room),
       .time_busy   (time_busy),
       .grant_valid (grant_valid),

@@ -19,9 +19,9 @@ module bnl_ingress_arb
     output logic     sup_ready,
 
     // FLOW CONTROL
-    input port_mask_t                link_up,
-    input port_mask_t                room,
-    input logic       [NumXgmii-1:0] time_busy, // first word of the port still in the time pipeline
+    input port_mask_t link_good,
+    input port_mask_t room,
+    input logic [NumXgmii-1:0] time_busy,  // first word of the port still in the time pipeline
 
     // GRANTED WORD
     output logic     grant_valid,
@@ -70,6 +70,8 @@ module bnl_ingress_arb
   // PORT REQUESTS
   // An open frame whose port goes down, or that meets the first word of the next
   // frame, is closed with a synthetic error word so the line writer frees its cells.
+  // The port enable is left to the MAC, which applies it at frame starts, so a frame
+  // that the MAC has passed and counted is carried through a disable.
   logic [NumXgmii-1:0] port_abort;
   logic [NumXgmii-1:0] port_take;
   logic [NumXgmii-1:0] port_discard;
@@ -79,10 +81,10 @@ module bnl_ingress_arb
   always_comb begin
     for (int p = 0; p < NumXgmii; p++) begin
       port_busy[p] = time_busy[p] | (grant_valid & grant_word.first & (grant_source == port_e'(p)));
-      port_abort[p] = port_open[p] & (~link_up[p] | (port_valid[p] & port_word[p].first));
+      port_abort[p] = port_open[p] & (~link_good[p] | (port_valid[p] & port_word[p].first));
       port_discard[p] = port_valid[p] & ~port_abort[p]
-          & (~link_up[p] | (~port_open[p] & ~port_word[p].first));
-      port_take[p] = port_valid[p] & link_up[p] & (port_open[p] ^ port_word[p].first)
+          & (~link_good[p] | (~port_open[p] & ~port_word[p].first));
+      port_take[p] = port_valid[p] & link_good[p] & (port_open[p] ^ port_word[p].first)
           & ~(port_word[p].last & port_busy[p]);
       port_request[p] = (port_abort[p] | port_take[p]) & line_room[p];
     end

@@ -5,7 +5,7 @@ bind bnl_ingress bnl_ingress_checker u_checker (
     .port_valid        (port_valid),
     .port_ready        (port_ready),
     .port_word         (port_word),
-    .link_up           (link.up[NumXgmii-1:0]),
+    .link_good         (link.good[NumXgmii-1:0]),
     .host_valid        (host_rx.valid),
     .host_ready        (host_rx.ready),
     .host_word         (host_rx.word),

@@ -9,7 +9,7 @@ module bnl_ingress_checker
     input logic     [NumXgmii-1:0] port_valid,
     input logic     [NumXgmii-1:0] port_ready,
     input rx_word_t [NumXgmii-1:0] port_word,
-    input logic     [NumXgmii-1:0] link_up,
+    input logic     [NumXgmii-1:0] link_good,
     input logic                    host_valid,
     input logic                    host_ready,
     input rx_word_t                host_word,
@@ -41,7 +41,7 @@ module bnl_ingress_checker
     // A port reset clears the crossing and drops the word together with the link.
     a_port_hold :
     assert property (@(posedge clk) disable iff (rst)
-        !rst && port_valid[p] && !port_ready[p] |=> !link_up[p] || (port_valid[p] && $stable(
+        !rst && port_valid[p] && !port_ready[p] |=> !link_good[p] || (port_valid[p] && $stable(
         port_word[p]
     )));
 
@@ -49,7 +49,7 @@ module bnl_ingress_checker
     // delivers as a runt with its error flag set.
     a_port_single_word_error :
     assert property (@(posedge clk) disable iff (rst)
-        port_valid[p] && port_ready[p] && link_up[p] && port_word[p].first && port_word[p].last
+        port_valid[p] && port_ready[p] && link_good[p] && port_word[p].first && port_word[p].last
         |-> port_word[p].error);
   end
 
