@@ -394,5 +394,7 @@ tests were written from the interface note.
        sent on both LANs and counted as received, where they must be
        dropped and counted in ``RX_DISABLED``.
      - medium
-     - Open. Found by ``top_port_disable_host``.
-     - ``top_port_disable_host`` (known failure)
+     - The host input adapter samples the host port enable at the first beat
+       of each packet. A packet that starts while the port is disabled is
+       discarded to ``tlast`` and counted in ``RX_DISABLED`` of port 3.
+     - ``top_port_disable_host``

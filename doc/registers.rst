@@ -547,6 +547,12 @@ LANs. Bit 3 is ignored. The adapter drops a packet, and counts it in
 when the packet grows past 1,518 bytes. It then discards beats up to
 ``tlast``.
 
+While port 3 is disabled in ``PORT_ENABLE``, the adapter accepts and discards
+every packet and counts it in ``RX_DISABLED`` of port 3 (not in
+``HOST_IN_DROPPED``). The enable is applied at the first beat of each packet,
+so a packet that is open on ``s_axis`` when the enable changes is passed or
+dropped whole.
+
 Frames to the host leave on the output stream without FCS. ``tuser`` bits 1:0
 give the source port and bit 3 tells that the frame carried a valid trailer.
 Both are the same on every beat of a packet. Bit 2 is the error flag and is

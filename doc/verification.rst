@@ -686,9 +686,9 @@ reset and audit tests on the tree that added them.
        frames made their LAN B copy a discard, and LAN A sent all 7 interlink
        frames. The enable rounds counted 5 received and 7 disabled.
    * - ``top_port_disable_host``
-     - All 12 host frames left on both LANs and none was counted as
-       disabled, though 3 arrived whole while the host port was disabled
-       (known failure).
+     - The packet caught by the disable was dropped and the one caught by the
+       enable was passed. The host port counted 8 received and 4 disabled,
+       and both LANs sent the 8.
    * - ``top_commit_max_len``
      - The frame caught by each change was dropped as oversize when the
        maximum fell and received when it rose, 6 of 12 each way.
@@ -1011,10 +1011,6 @@ The open issues of the regression are listed below.
   modulo 2\ :sup:`16` ticks, as for a node seen just before the 16-bit tick
   wraps (every 18.3 minutes). A proxy entry written the same way is treated
   as expired (``top_proxy_forget`` passes).
-- ``top_port_disable_host`` fails. Host frames that arrive on ``s_axis``
-  while the host port is disabled (``LAN_STATUS`` shows it not usable) are
-  sent on both LANs and counted in ``RX_FRAMES``, where the interface note
-  has them dropped and counted in ``MIB_RX_DISABLED``.
 - A corrected descriptor error is counted but not written back to the
   descriptor table, so a word with one flipped bit is corrected again on
   every read.

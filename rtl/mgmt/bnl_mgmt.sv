@@ -226,6 +226,7 @@ module bnl_mgmt
   logic [LenW-1:0] host_rx_octets;
   cast_e host_rx_cast;
   logic [1:0] host_in_dropped;
+  logic host_rx_disabled;
   logic host_tx_frame;
   logic [LenW-1:0] host_tx_octets;
   logic host_tx_error;
@@ -235,6 +236,7 @@ module bnl_mgmt
       .clk            (clk),
       .rst            (rst),
       .rst_bus        (rst_bus),
+      .enable         (link.up[PORT_HOST]),
       .s_axis_tdata   (s_axis_tdata),
       .s_axis_tkeep   (s_axis_tkeep),
       .s_axis_tlast   (s_axis_tlast),
@@ -246,7 +248,8 @@ module bnl_mgmt
       .count_octets   (host_rx_octets),
       .count_cast     (host_rx_cast),
       .count_drop_core(host_in_dropped[0]),
-      .count_drop_bus (host_in_dropped[1])
+      .count_drop_bus (host_in_dropped[1]),
+      .count_disabled (host_rx_disabled)
   );
 
   bnl_mgmt_host_out u_host_out (
@@ -287,6 +290,7 @@ module bnl_mgmt
       .host_rx_frame   (host_rx_frame),
       .host_rx_octets  (host_rx_octets),
       .host_rx_cast    (host_rx_cast),
+      .host_rx_disabled(host_rx_disabled),
       .host_tx_frame   (host_tx_frame),
       .host_tx_octets  (host_tx_octets),
       .host_tx_error   (host_tx_error),

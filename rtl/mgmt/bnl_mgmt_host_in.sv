@@ -5,6 +5,7 @@ module bnl_mgmt_host_in
     input logic clk,
     input logic rst,
     input logic rst_bus,
+    input logic enable,   // host port enabled in the committed configuration
 
     // HOST STREAM
     input  logic [      DataW-1:0] s_axis_tdata,
@@ -22,6 +23,7 @@ module bnl_mgmt_host_in
     output logic  [LenW-1:0] count_octets,     // its length
     output cast_e            count_cast,
     output logic             count_drop_core,  // dropped by the core side
+    output logic             count_disabled,   // dropped while the port was disabled
     output logic             count_drop_bus    // dropped after a core reset
 );
 
@@ -104,6 +106,7 @@ module bnl_mgmt_host_in
   logic [LenW:0] length_next;
   logic too_long;
   logic take_beat;
+  logic pass_beat;
   logic refuse;
 
   always_comb begin
@@ -132,6 +135,10 @@ module bnl_mgmt_host_in
   assign skid_pop = skid_valid && !rst_bus && !terminate && (discard || load);
   assign take_beat = skid_pop && !discard;
 
+  // The enable is sampled at the first beat of each packet, so a packet is
+  // dropped whole or passed whole when the enable changes under it.
+  assign pass_beat = take_beat && (frame_open || enable);
+
   always_ff @(posedge clk) begin
     if (rst) begin
       out_valid <= 1'b0;
@@ -142,9 +149,11 @@ module bnl_mgmt_host_in
       cast <= CAST_UNICAST;
       count_frame <= 1'b0;
       count_drop_core <= 1'b0;
+      count_disabled <= 1'b0;
     end else begin
       count_frame <= 1'b0;
       count_drop_core <= 1'b0;
+      count_disabled <= 1'b0;
       if (host_rx.ready) out_valid <= 1'b0;
 
       if (rst_bus) begin
@@ -160,7 +169,10 @@ module bnl_mgmt_host_in
         terminate <= 1'b0;
         frame_open <= 1'b0;
         count_drop_core <= 1'b1;
-      end else if (take_beat) begin
+      end else if (take_beat && !pass_beat) begin
+        discard <= !skid_head.last;
+        count_disabled <= 1'b1;
+      end else if (pass_beat) begin
         out_valid <= 1'b1;
         length <= length_next[LenW-1:0];
         if (!frame_open) begin
@@ -192,7 +204,7 @@ module bnl_mgmt_host_in
       out_word.bytes <= 4'd1;
       out_word.last <= 1'b1;
       out_word.error <= 1'b1;
-    end else if (take_beat) begin
+    end else if (pass_beat) begin
       out_word <= '0;
       out_word.data <= skid_head.data;
       out_word.bytes <= refuse ? 4'd1 : beat_bytes;

@@ -16,10 +16,11 @@ module bnl_mgmt_mib
     input logic                     host_rx_frame,
     input logic      [    LenW-1:0] host_rx_octets,
     input cast_e                    host_rx_cast,
+    input logic                     host_rx_disabled,
     input logic                     host_tx_frame,
     input logic      [    LenW-1:0] host_tx_octets,
     input logic                     host_tx_error,
-    input logic      [         1:0] host_in_dropped,  // two sources, both counted
+    input logic      [         1:0] host_in_dropped,   // two sources, both counted
     input logic      [         1:0] host_out_aborted,
 
     // SOFTWARE READ
@@ -61,6 +62,7 @@ module bnl_mgmt_mib
   logic host_rx_frame_q;
   logic [LenW-1:0] host_rx_octets_q;
   cast_e host_rx_cast_q;
+  logic host_rx_disabled_q;
   logic host_tx_frame_q;
   logic [LenW-1:0] host_tx_octets_q;
   logic host_tx_error_q;
@@ -72,6 +74,7 @@ module bnl_mgmt_mib
       events_q <= '0;
       stat_valid_q <= '0;
       host_rx_frame_q <= 1'b0;
+      host_rx_disabled_q <= 1'b0;
       host_tx_frame_q <= 1'b0;
       host_tx_error_q <= 1'b0;
       host_in_dropped_q <= '0;
@@ -82,6 +85,7 @@ module bnl_mgmt_mib
       end
       stat_valid_q <= stat_valid;
       host_rx_frame_q <= host_rx_frame;
+      host_rx_disabled_q <= host_rx_disabled;
       host_tx_frame_q <= host_tx_frame;
       host_tx_error_q <= host_tx_error;
       host_in_dropped_q <= host_in_dropped;
@@ -154,6 +158,8 @@ module bnl_mgmt_mib
         default: local_inc[port_counter(int'(PORT_HOST), MIB_RX_UNICAST)] = 1'b1;
       endcase
     end
+
+    if (host_rx_disabled_q) local_inc[port_counter(int'(PORT_HOST), MIB_RX_DISABLED)] = 1'b1;
 
     if (host_tx_frame_q) begin
       local_inc[port_counter(int'(PORT_HOST), MIB_TX_FRAMES)] = 1'b1;
