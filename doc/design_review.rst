@@ -371,9 +371,13 @@ tests were written from the interface note.
        entry within a pass, but it is still valid after ten passes. A proxy
        entry aged the same way is treated as expired.
      - medium
-     - Open. Found by ``top_node_forget``, which writes the old times
-       through table access because one tick is 16.777 ms.
-     - ``top_node_forget`` (known failure)
+     - A node entry written through table access took the present tick as
+       its age stamp, whatever last-seen times it carried. It now takes the
+       later of its two last-seen times, modulo 2\ :sup:`16` ticks, as the
+       drop and proxy tables take their written times. The rule is stated
+       in the interface note under the node stage.
+     - ``top_node_forget``, which writes the old times through table access
+       because one tick is 16.777 ms
    * - DR-32
      - LAN A or the interlink is disabled while it is 500 bytes into a
        received frame. The frame is counted in ``RX_FRAMES`` as received,

@@ -724,9 +724,12 @@ wrap count *w*, and resynchronization state. A node first seen through a
 valid trailer or a supervision frame is a DAN, otherwise a SAN, and a later
 valid trailer or supervision frame turns a SAN into a DAN. A node not seen
 on either LAN for ``NODE_FORGET`` is free for replacement and is removed by
-the scrubber. When all the candidate ways of a new node hold live entries,
-the one seen least recently is replaced and counted in
-``MIB_NODE_EVICTIONS``.
+the scrubber. A node's age is counted in 16.777 ms ticks, modulo
+2\ :sup:`16`, from the later of its two last-seen times, which is the one
+with the smaller age. This holds for an entry written through table access
+as well as for one updated by traffic. When all the candidate ways of a new
+node hold live entries, the one seen least recently is replaced and counted
+in ``MIB_NODE_EVICTIONS``.
 
 Each frame that takes part gets a 24-bit extended number, its 8-bit wrap
 count above its 16-bit sequence number *s*. The wrap count is taken from a

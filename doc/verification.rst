@@ -1004,13 +1004,6 @@ The open issues of the regression are listed below.
 - Cell conservation is proved without a bound only on 4 cells. On 32 cells
   the check is bounded at 12 cycles, short of the first release.
   worst same-set load with the host and table reads added, and pass.
-- ``top_node_forget`` fails. A node whose last-seen times on both LANs are
-  five ticks old, with ``NODE_FORGET`` at 1, is still valid after ten
-  scrubber passes (200 µs), where the interface note has the scrubber remove
-  it. The test writes the old times through table access and takes ages
-  modulo 2\ :sup:`16` ticks, as for a node seen just before the 16-bit tick
-  wraps (every 18.3 minutes). A proxy entry written the same way is treated
-  as expired (``top_proxy_forget`` passes).
 - A corrected descriptor error is counted but not written back to the
   descriptor table, so a word with one flipped bit is corrected again on
   every read.

@@ -289,6 +289,7 @@ module bnl_decide
   wb_action_e node_wb_action;
   logic [NodeKeyW-1:0] node_wb_key;
   node_data_t node_wb_data;
+  coarse_t node_wb_stamp;
   logic node_frame_wb;
   logic [NodeKeyW-1:0] node_frame_key;
   node_data_t node_frame_data;
@@ -327,7 +328,7 @@ module bnl_decide
       .wb_action      (node_wb_action),
       .wb_key         (node_wb_key),
       .wb_data        (node_wb_data),
-      .wb_stamp       (now_node),
+      .wb_stamp       (node_wb_stamp),
       .inject_armed   (inject.armed && inject.mem == MEM_NODE_TABLE),
       .inject_bit_a   (inject.bit_a),
       .inject_bit_b   (inject.bit_b),
@@ -374,15 +375,32 @@ module bnl_decide
     node_view_data.seq_valid = 1'b1;
   end
 
+  // A written entry is aged from the later of its two last-seen times, the one
+  // nearer the present tick modulo 2^16. The choice is registered off the
+  // critical write-back path, which is safe because treq is held from the
+  // grant until the operation has left the pipeline.
+  coarse_t node_age_a;
+  coarse_t node_age_b;
+  coarse_t node_table_stamp;
+
+  assign node_age_a = now_node - node_view_data.seen_a;
+  assign node_age_b = now_node - node_view_data.seen_b;
+
+  always_ff @(posedge clk) begin
+    node_table_stamp <= (node_age_a <= node_age_b) ? node_view_data.seen_a : node_view_data.seen_b;
+  end
+
   always_comb begin
     node_wb_action = WB_KEEP;
     node_wb_key = node_frame_key;
     node_wb_data = node_frame_data;
+    node_wb_stamp = now_node;
     unique case (node_kind_at[NodeWbStage])
       OP_FRAME: node_wb_action = node_frame_wb ? WB_WRITE : WB_KEEP;
       OP_TABLE: begin
-        node_wb_key  = treq.entry[MacW-1:0];
-        node_wb_data = node_view_data;
+        node_wb_key   = treq.entry[MacW-1:0];
+        node_wb_data  = node_view_data;
+        node_wb_stamp = node_table_stamp;
         if (table_op == TABLE_OP_WRITE) node_wb_action = WB_WRITE;
         else if (table_op == TABLE_OP_INVALIDATE) node_wb_action = WB_REMOVE;
       end
