@@ -371,9 +371,13 @@ tests were written from the interface note.
        entry within a pass, but it is still valid after ten passes. A proxy
        entry aged the same way is treated as expired.
      - medium
-     - Open. Found by ``top_node_forget``, which writes the old times
-       through table access because one tick is 16.777 ms.
-     - ``top_node_forget`` (known failure)
+     - A node entry written through table access took the present tick as
+       its age stamp, whatever last-seen times it carried. It now takes the
+       later of its two last-seen times, modulo 2\ :sup:`16` ticks, as the
+       drop and proxy tables take their written times. The rule is stated
+       in the interface note under the node stage.
+     - ``top_node_forget``, which writes the old times through table access
+       because one tick is 16.777 ms
    * - DR-32
      - LAN A or the interlink is disabled while it is 500 bytes into a
        received frame. The frame is counted in ``RX_FRAMES`` as received,
@@ -381,13 +385,20 @@ tests were written from the interface note.
        LAN B copy is delivered in its place, but the interlink frame is sent
        on neither LAN.
      - medium
-     - Open. Found by ``top_port_disable_receive``.
-     - ``top_port_disable_receive`` (known failure)
+     - The ingress arbiter gated the ports with their usable state, which
+       includes the enable, so it closed the open frame with an error word
+       and discarded the frames still in the port FIFO. It now follows the
+       link state alone and leaves the enable to the MAC, which applies it
+       at frame starts and counts its drops. A frame that the MAC has passed
+       and counted is carried through.
+     - ``top_port_disable_receive``
    * - DR-33
      - The host port is disabled while the host sends. Packets that arrive
        on ``s_axis`` while ``LAN_STATUS`` shows the host port not usable are
        sent on both LANs and counted as received, where they must be
        dropped and counted in ``RX_DISABLED``.
      - medium
-     - Open. Found by ``top_port_disable_host``.
-     - ``top_port_disable_host`` (known failure)
+     - The host input adapter samples the host port enable at the first beat
+       of each packet. A packet that starts while the port is disabled is
+       discarded to ``tlast`` and counted in ``RX_DISABLED`` of port 3.
+     - ``top_port_disable_host``

@@ -446,7 +446,9 @@ here.
   old or the new value of any field that changed.
 - A new port enable or maximum length reaches the port domain through the
   configuration handshake within 10 port cycles, and a frame being received
-  meanwhile may be checked against either value.
+  meanwhile may be checked against either value. The receiver applies the
+  enable at each frame start, and a frame that it passes to the core is
+  carried through a disable that follows.
 - Disabling a port lets the frame it is sending finish. Its queued frames
   are flushed and counted in ``MIB_FLUSHED``, and frames that arrive on it are
   dropped and counted in ``MIB_RX_DISABLED``.
@@ -722,9 +724,12 @@ wrap count *w*, and resynchronization state. A node first seen through a
 valid trailer or a supervision frame is a DAN, otherwise a SAN, and a later
 valid trailer or supervision frame turns a SAN into a DAN. A node not seen
 on either LAN for ``NODE_FORGET`` is free for replacement and is removed by
-the scrubber. When all the candidate ways of a new node hold live entries,
-the one seen least recently is replaced and counted in
-``MIB_NODE_EVICTIONS``.
+the scrubber. A node's age is counted in 16.777 ms ticks, modulo
+2\ :sup:`16`, from the later of its two last-seen times, which is the one
+with the smaller age. This holds for an entry written through table access
+as well as for one updated by traffic. When all the candidate ways of a new
+node hold live entries, the one seen least recently is replaced and counted
+in ``MIB_NODE_EVICTIONS``.
 
 Each frame that takes part gets a 24-bit extended number, its 8-bit wrap
 count above its 16-bit sequence number *s*. The wrap count is taken from a
