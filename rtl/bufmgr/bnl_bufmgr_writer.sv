@@ -150,7 +150,9 @@ module bnl_bufmgr_writer
     cells_after = meta.first ? '0 : frame_cells;
     num_cells_after = num_cells_now;
     if (get_cell) begin
-      cells_after[num_cells_now] = new_cell;
+      for (int i = 0; i < MaxCellsPerFrame; i++) begin
+        if (num_cells_now == CellsInFrameW'(i)) cells_after[i] = new_cell;
+      end
       num_cells_after = num_cells_now + 1'b1;
     end
   end
