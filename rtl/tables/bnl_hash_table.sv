@@ -241,25 +241,16 @@ module bnl_hash_table
   end
 
   // S3: LATE BYPASS
-  // A write in the compare cycle of a younger read of its bank and set is
-  // decoded here and replaces that bank's decoded ways, so the operation two
-  // slots behind the last bypassed one may issue too. Every bank is written
-  // with the same line.
+  // A write in the compare cycle of a younger read of its bank and set
+  // replaces that bank's decoded ways, so the operation two slots behind the
+  // last bypassed one may issue too. Every bank is written with the same line.
+  // The ways come from registers loaded with the line, unencoded and with the
+  // decoder's view of any injected flips, to keep a decoder off the compare
+  // path.
   way_t [ TableWays-1:0] late_ways;
   logic [ TableWays-1:0] late_single;
   logic [ TableWays-1:0] late_double;
   logic [TableBanks-1:0] late_forward;
-
-  for (genvar w = 0; w < TableWays; w++) begin : g_late_decode
-    bnl_secded_dec #(
-        .DataW(WayW)
-    ) u_dec (
-        .code        (write_line[0][w*CodeW+:CodeW]),
-        .data        (late_ways[w]),
-        .single_error(late_single[w]),
-        .double_error(late_double[w])
-    );
-  end
 
   always_comb begin
     for (int b = 0; b < TableBanks; b++) begin
@@ -615,10 +606,36 @@ module bnl_hash_table
     end
   end
 
+  // DECODER VIEW OF THE WRITTEN WAYS
+  // One flipped bit is corrected and two pass through to the data, as the
+  // decoder of a younger read would see them.
+  logic flip_a;
+  logic flip_b;
+  way_t [TableWays-1:0] view_ways;
+  logic [TableWays-1:0] view_single;
+  logic [TableWays-1:0] view_double;
+
+  assign flip_a = inject_bit_a < InjectBitW'(CodeW);
+  assign flip_b = inject_double && inject_bit_b < InjectBitW'(CodeW) && inject_bit_b != inject_bit_a;
+
+  always_comb begin
+    for (int w = 0; w < TableWays; w++) begin
+      logic flipped;
+      flipped = inject_here && wb_context.way == table_way_t'(w);
+      view_single[w] = flipped && (flip_a ^ flip_b);
+      view_double[w] = flipped && flip_a && flip_b;
+      view_ways[w] = new_ways[w];
+      if (view_double[w]) view_ways[w] = new_ways[w] ^ flip_mask[WayW-1:0];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (wb_write) begin
       write_set <= wb_context.set;
       for (int b = 0; b < TableBanks; b++) write_line[b] <= new_codes;
+      late_ways   <= view_ways;
+      late_single <= view_single;
+      late_double <= view_double;
     end
   end
 
