@@ -25,12 +25,21 @@ module bnl_hash_table_tb;
     bit [PayloadW-1:0] data;
     bit [CoarseW-1:0] stamp;
     err_e err;
+    int written;  // cycle of the write-back that put the entry in place
   } model_way_t;
 
-  localparam model_way_t EmptyWay = '{valid: 0, key: 0, data: 0, stamp: 0, err: ERR_NONE};
+  localparam model_way_t EmptyWay = '{
+      valid: 0,
+      key: 0,
+      data: 0,
+      stamp: 0,
+      err: ERR_NONE,
+      written: -100
+  };
 
   typedef struct {
     int issue_cycle;
+    bit [CoarseW-1:0] compare_now;  // time of the key compare
     bit lookup;
     bit [KeyW-1:0] key;
     bit [TableBanks-1:0][SetW-1:0] sets;
@@ -76,6 +85,7 @@ module bnl_hash_table_tb;
   logic [KeyW-1:0] wb_key;
   logic [PayloadW-1:0] wb_data;
   coarse_t wb_stamp;
+  coarse_t wb_stamp_in;
   logic inject_armed;
   logic [InjectBitW-1:0] inject_bit_a;
   logic [InjectBitW-1:0] inject_bit_b;
@@ -118,7 +128,7 @@ module bnl_hash_table_tb;
       .wb_action      (wb_action),
       .wb_key         (wb_key),
       .wb_data        (wb_data),
-      .wb_stamp       (wb_stamp),
+      .wb_stamp       (wb_stamp_in),
       .inject_armed   (inject_armed),
       .inject_bit_a   (inject_bit_a),
       .inject_bit_b   (inject_bit_b),
@@ -160,8 +170,12 @@ module bnl_hash_table_tb;
     return sets;
   endfunction
 
+  // Ages are taken against the time of the operation's key compare.
+  bit [CoarseW-1:0] reference_now;
+  int future_stamps;  // entries stamped after the compare that reads them
+
   function automatic bit [CoarseW-1:0] age_of(input bit [CoarseW-1:0] stamp);
-    return now - stamp;
+    return reference_now - stamp;
   endfunction
 
   function automatic bit usable(input model_way_t way);
@@ -183,6 +197,19 @@ module bnl_hash_table_tb;
     int found;
     p.hit = 0;
     p.fix = 0;
+    reference_now = p.compare_now;
+    for (int b = 0; b < TableBanks; b++) begin
+      for (int w = 0; w < TableWays; w++) begin
+        way = table_model[b][p.sets[b]][w];
+        if ((p.lookup || p.bank == b) && usable(
+                way
+            ) && age_of(
+                way.stamp
+            ) >= 2 ** (CoarseW - 1)) begin
+          future_stamps++;
+        end
+      end
+    end
     if (!p.lookup) begin
       p.target_bank = p.bank;
       p.target_way  = p.way;
@@ -277,6 +304,21 @@ module bnl_hash_table_tb;
   int scrub_rate;
   int inject_rate;
   bit [KeyW-1:0] last_key;
+  int tick_rate;  // percent of cycles on which time steps during operations
+  bit clear_rounds;  // clear the table before every round
+  int tick_bypassed;  // bypassed hits on an entry stamped before a time step
+  int fresh_bypassed;  // bypassed hits on a set's first write since the clear
+
+  // With time stepping, the write-back takes its stamp from the current time,
+  // in the cycle before the write, as the decision pipeline does.
+  assign wb_stamp_in = (tick_rate > 0) ? now : wb_stamp;
+
+  // TIME OF EVERY CYCLE
+  localparam int History = 64;
+
+  coarse_t now_at[History];
+
+  always @(posedge clk) now_at[cycle%History] = now;
 
   // An older write that lands in the cycle after the read goes through the
   // engine's bypass, so only the slots before that one conflict.
@@ -306,6 +348,7 @@ module bnl_hash_table_tb;
     issued = 0;
     while (issued < count) begin
       @(posedge clk);
+      if (tick_rate > 0 && $urandom_range(0, 99) < tick_rate) now <= now + CoarseW'(1);
       while (in_flight.size() > 0 && cycle - in_flight[0].issue_cycle > WriteDelay + 1) begin
         void'(in_flight.pop_front());
       end
@@ -349,10 +392,19 @@ module bnl_hash_table_tb;
   int inject_set;
   int inject_way;
   bit inject_was_double;
+  bit stamp_pending;
+  int stamp_bank;
+  int stamp_set;
+  int stamp_way;
+  bit set_clean[TableBanks][Sets];  // no write-back since the clear
+  int first_write[TableBanks][Sets];
 
   always @(posedge clk) begin
     wb_action <= WB_KEEP;
     inject_armed <= 1'b0;
+    // the engine takes the stamp of a write in this cycle
+    if (stamp_pending) table_model[stamp_bank][stamp_set][stamp_way].stamp = now;
+    stamp_pending = 1'b0;
     if (res_valid) begin
       pending_t p;
       model_way_t way;
@@ -367,9 +419,15 @@ module bnl_hash_table_tb;
       // Predicted from the model with every older write-back applied, which
       // is what the operation must see, whether it waited or was bypassed.
       p = results.pop_front();
+      p.compare_now = now_at[(p.issue_cycle+3)%History];
       predict(p);
       b   = p.target_bank;
       set = p.sets[b];
+      way = table_model[b][set][p.target_way];
+      if (p.hit && p.issue_cycle <= way.written + 1) begin
+        if (tick_rate > 0 && way.stamp != p.compare_now) tick_bypassed++;
+        if (p.issue_cycle <= first_write[b][set] + 1) fresh_bypassed++;
+      end
       check(res_hit == p.hit, $sformatf("hit %0d, expected %0d", res_hit, p.hit));
       check(res_bank == table_bank_t'(p.target_bank) && res_way == table_way_t'(p.target_way),
             $sformatf(
@@ -430,10 +488,21 @@ module bnl_hash_table_tb;
             key: p.lookup ? p.key : way.key,
             data: PayloadW'($urandom),
             stamp: now - CoarseW'($urandom_range(0, 3)),
-            err: ERR_NONE
+            err: ERR_NONE,
+            written: cycle
         };
+        if (tick_rate > 0) begin
+          stamp_pending = 1'b1;
+          stamp_bank = b;
+          stamp_set = set;
+          stamp_way = p.target_way;
+        end
       end
       if (action == WB_REMOVE) table_model[b][set][p.target_way] = EmptyWay;
+      if (write && set_clean[b][set]) begin
+        set_clean[b][set]   = 0;
+        first_write[b][set] = cycle;
+      end
       if (write) begin
         if (any_single) expect_corrected++;
         if (any_double) expect_uncorrectable++;
@@ -478,6 +547,8 @@ module bnl_hash_table_tb;
   initial begin
     int rounds;
     int min_bypassed;
+    int min_tick_bypassed;
+    int min_fresh_bypassed;
     errors = 0;
     bypassed = 0;
     cycle = 0;
@@ -487,6 +558,10 @@ module bnl_hash_table_tb;
     seen_uncorrectable = 0;
     evictions = 0;
     hits = 0;
+    future_stamps = 0;
+    tick_bypassed = 0;
+    fresh_bypassed = 0;
+    stamp_pending = 1'b0;
     rst = 1'b1;
     clear_start = 1'b0;
     op_valid = 1'b0;
@@ -511,9 +586,13 @@ module bnl_hash_table_tb;
     if (!$value$plusargs("inject=%d", inject_rate)) inject_rate = 0;
     if (!$value$plusargs("keys=%d", key_pool)) key_pool = 48;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 8;
+    if (!$value$plusargs("tick=%d", tick_rate)) tick_rate = 0;
+    clear_rounds = $test$plusargs("clear_rounds");
     for (int b = 0; b < TableBanks; b++)
     for (int s = 0; s < Sets; s++)
     for (int w = 0; w < TableWays; w++) table_model[b][s][w] = EmptyWay;
+    foreach (set_clean[b, s]) set_clean[b][s] = 1;
+    foreach (first_write[b, s]) first_write[b][s] = -100;
 
     repeat (4) @(posedge clk);
     rst <= 1'b0;
@@ -525,6 +604,15 @@ module bnl_hash_table_tb;
 
     // rounds of operations, time moves between them so that entries age
     for (int r = 0; r < rounds; r++) begin
+      if (clear_rounds && r > 0) begin
+        clear_start <= 1'b1;
+        @(posedge clk);
+        clear_start <= 1'b0;
+        @(posedge clk);
+        foreach (table_model[b, s, w]) table_model[b][s][w] = EmptyWay;
+        foreach (set_clean[b, s]) set_clean[b][s] = 1;
+        foreach (first_write[b, s]) first_write[b][s] = -100;
+      end
       run_ops(num_ops / rounds);
       now <= now + CoarseW'($urandom_range(0, 30));
       if (r == rounds / 2) forget <= CoarseW'($urandom_range(5, 60));
@@ -536,6 +624,22 @@ module bnl_hash_table_tb;
     check(seen_uncorrectable == expect_uncorrectable, $sformatf(
           "uncorrectable %0d, expected %0d", seen_uncorrectable, expect_uncorrectable));
     check(results.size() == 0, "results left over");
+    check(future_stamps == 0, $sformatf(
+          "%0d entries stamped after the compare that read them", future_stamps));
+    if ($value$plusargs("min_tick_bypassed=%d", min_tick_bypassed)) begin
+      check(tick_bypassed >= min_tick_bypassed, $sformatf(
+            "%0d bypassed hits across a time step, expected at least %0d",
+            tick_bypassed,
+            min_tick_bypassed
+            ));
+    end
+    if ($value$plusargs("min_fresh_bypassed=%d", min_fresh_bypassed)) begin
+      check(fresh_bypassed >= min_fresh_bypassed, $sformatf(
+            "%0d bypassed hits on a set's first write, expected at least %0d",
+            fresh_bypassed,
+            min_fresh_bypassed
+            ));
+    end
     check(hits > 0, "no lookup ever hit");
     if ($value$plusargs("min_bypassed=%d", min_bypassed)) begin
       check(bypassed >= min_bypassed, $sformatf(
@@ -543,6 +647,8 @@ module bnl_hash_table_tb;
     end
     $display("operations %0d hits %0d evictions %0d corrected %0d uncorrectable %0d bypassed %0d",
              num_ops, hits, evictions, seen_corrected, seen_uncorrectable, bypassed);
+    $display("bypassed hits across a time step %0d, on a set's first write %0d", tick_bypassed,
+             fresh_bypassed);
     if (errors == 0) $display("BNL_TEST_PASS");
     else $fatal(1, "%0d checks failed", errors);
     $finish;
