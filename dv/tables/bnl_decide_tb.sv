@@ -242,6 +242,26 @@ module bnl_decide_tb;
     end
   endtask
 
+  // The heaviest record mix the ports allow. In one 64-byte frame period
+  // (38.6 core cycles) one DAN sends both copies of a frame, the interlink
+  // SAN one frame, and the host five one-line frames with the SAN's source
+  // address, one per eight cycles.
+  task automatic build_host_burst(input int count);
+    for (int i = 0; i < count; i++) begin
+      item_t item;
+      add_copy(PORT_LAN_A, 7000 + i, 7000 + i);
+      add_copy(PORT_LAN_B, 7000 + i, 7000 + i);
+      item.frame_id = -1;
+      item.reject = 1'b0;
+      item.rec = make_record(PORT_INTERLINK, SanMacBase, '0);
+      items.push_back(item);
+      for (int h = 0; h < 5; h++) begin
+        item.rec = make_record(PORT_HOST, SanMacBase, '0);
+        items.push_back(item);
+      end
+    end
+  endtask
+
   // REFERENCE MODEL
   typedef struct {
     bit seq_valid;
@@ -962,6 +982,7 @@ module bnl_decide_tb;
       "stray_copy": build_stray_copy();
       "both_out": build_both_out();
       "interlock_window": build_interlock_window();
+      "host_burst": build_host_burst(frames);
       default:
       build_lan_stream(frames, node_count, start_seq, skew, loss_a, loss_b, other_rate,
                        reject_rate);
