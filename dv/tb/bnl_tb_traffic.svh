@@ -146,12 +146,17 @@ endtask
 // Frames of one source that enter from the interlink and from the host take
 // numbers from one counter in the order they meet in the decision pipeline,
 // which the model does not know. Each port's frames must still be numbered
-// in order, and no number may be given twice.
+// in order, and no number may be given twice within one wrap of the counter.
+// A wrap takes 65,536 frames of the source, and fewer than 60,000 apart is
+// taken as the same wrap.
 function automatic void check_shared_numbers(mac_t source);
-  bit used[logic [15:0]];
+  localparam int SameWrap = 60000;
+  int used_at[logic [15:0]];  // the source's frame that last took the number
+  int checked;
   logic [15:0] previous[2];
   bit have_previous[2];
   have_previous = '{0, 0};
+  checked = 0;
   for (int i = 0; i < model.source_order[source].size(); i++) begin
     logic [63:0] digest_value;
     logic [15:0] seq;
@@ -161,8 +166,11 @@ function automatic void check_shared_numbers(mac_t source);
     if (model.lan_seq[0].exists(digest_value)) seq = model.lan_seq[0][digest_value];
     else if (model.lan_seq[1].exists(digest_value)) seq = model.lan_seq[1][digest_value];
     else continue;
-    if (used.exists(seq)) tb_fail($sformatf("number %0d given twice to source %h", seq, source));
-    used[seq] = 1;
+    if (used_at.exists(seq) && i - used_at[seq] < SameWrap) begin
+      tb_fail($sformatf("number %0d given twice to source %h", seq, source));
+    end
+    used_at[seq] = i;
+    checked++;
     part = from_host.exists(digest_value);
     step_size = seq - previous[part];
     if (have_previous[part] && (step_size == 16'd0 || step_size > 16'd32767)) begin
@@ -171,7 +179,7 @@ function automatic void check_shared_numbers(mac_t source);
     previous[part] = seq;
     have_previous[part] = 1;
   end
-  $display("BNL_INFO %0d numbers of source %h checked, %0d host frames given", used.size(), source,
+  $display("BNL_INFO %0d numbers of source %h checked, %0d host frames given", checked, source,
            from_host.size());
   model.source_order.delete(source);
 endfunction
@@ -203,12 +211,15 @@ task automatic test_worst_rate();
   longint unsigned overflow[3];
   longint closest;
   int shared_source;
+  int host_bytes;
   mac_t host_source;
 
   frames = 15000;
   skew = 3;
   shared_source = 0;
+  host_bytes = 64 - FcsBytes;
   void'($value$plusargs("frames=%d", frames));
+  void'($value$plusargs("host_bytes=%d", host_bytes));
   void'($value$plusargs("skew=%d", skew));
   void'($value$plusargs("shared_source=%d", shared_source));
   dan = 160;
@@ -265,7 +276,7 @@ task automatic test_worst_rate();
     while (traffic_running) begin
       while (host_in.pending.size() < 8) begin
         byte_q_t stored;
-        stored = new_frame(host_source, 64 - FcsBytes);
+        stored = new_frame(host_source, host_bytes);
         from_host[model.key(pad60(stored))] = 1;
         push_host(stored, 4'b0000);
       end
@@ -303,6 +314,7 @@ task automatic test_worst_rate();
   if (node_found_reads == 0) tb_fail("the DAN's node entry was never found by a search");
   for (int port = 0; port < 3; port++) read_port_mib(port, MIB_RX_OVERFLOW, overflow[port]);
   $display("BNL_MEASURE worst_rate_rx_overflow=%0d,%0d,%0d", overflow[0], overflow[1], overflow[2]);
+  if (overflow[0] + overflow[1] + overflow[2] != 0) tb_fail("port frames lost to ingress overflow");
   for (int port = 0; port < 2; port++) begin
     int missing;
     longint unsigned refused;
