@@ -252,13 +252,6 @@ module bnl_hash_table
   logic [ TableWays-1:0] late_double;
   logic [TableBanks-1:0] late_forward;
 
-  always_comb begin
-    for (int b = 0; b < TableBanks; b++) begin
-      late_forward[b] = write_enable[b] && write_set == stage_op[2].sets[b]
-          && (stage_op[2].lookup || stage_op[2].bank == table_bank_t'(b));
-    end
-  end
-
   // The compare stage's view of every way: the registered decode, or the
   // late bypass.
   way_t [NumEntries-1:0] way_q;
@@ -626,6 +619,21 @@ module bnl_hash_table
       view_double[w] = flipped && flip_a && flip_b;
       view_ways[w] = new_ways[w];
       if (view_double[w]) view_ways[w] = new_ways[w] ^ flip_mask[WayW-1:0];
+    end
+  end
+
+  // The late bypass select is registered with the write, from the set of the
+  // operation one stage before the compare, to keep the set compare off the
+  // compare stage.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      late_forward <= '0;
+    end else begin
+      for (int b = 0; b < TableBanks; b++) begin
+        late_forward[b] <= wb_write && wb_context.bank == table_bank_t'(b)
+            && wb_context.set == stage_op[1].sets[b]
+            && (stage_op[1].lookup || stage_op[1].bank == table_bank_t'(b));
+      end
     end
   end
 
