@@ -273,6 +273,29 @@ module bnl_hash_table
   end
 
   // S3: KEY COMPARE AND AGE
+  // The read ways and the late ways are compared and aged apart, and the late
+  // bypass select picks among the results, so that its fan-out comes after
+  // the adders rather than before them.
+  logic [NumEntries-1:0] read_usable;
+  logic [NumEntries-1:0] read_match;
+  coarse_t [NumEntries-1:0] read_age;
+  logic [TableWays-1:0] late_usable;
+  logic [TableWays-1:0] late_match;
+  coarse_t [TableWays-1:0] late_age;
+
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      read_usable[e] = read_way_q[e].valid && !read_double_q[e];
+      read_match[e]  = read_usable[e] && read_way_q[e].key == stage_op[2].key;
+      read_age[e]    = now - read_way_q[e].stamp;
+    end
+    for (int w = 0; w < TableWays; w++) begin
+      late_usable[w] = late_ways[w].valid && !late_double[w];
+      late_match[w]  = late_usable[w] && late_ways[w].key == stage_op[2].key;
+      late_age[w]    = now - late_ways[w].stamp;
+    end
+  end
+
   logic [NumEntries-1:0] usable_q;
   logic [NumEntries-1:0] match_q;
   coarse_t [NumEntries-1:0] age_q;
@@ -283,9 +306,15 @@ module bnl_hash_table
   always_ff @(posedge clk) begin
     if (stage_valid[2]) begin
       for (int e = 0; e < NumEntries; e++) begin
-        usable_q[e] <= way_q[e].valid && !double_q[e];
-        match_q[e]  <= way_q[e].valid && !double_q[e] && way_q[e].key == stage_op[2].key;
-        age_q[e]    <= now - way_q[e].stamp;
+        if (late_forward[e/TableWays]) begin
+          usable_q[e] <= late_usable[e%TableWays];
+          match_q[e]  <= late_match[e%TableWays];
+          age_q[e]    <= late_age[e%TableWays];
+        end else begin
+          usable_q[e] <= read_usable[e];
+          match_q[e]  <= read_match[e];
+          age_q[e]    <= read_age[e];
+        end
       end
       way_s4    <= way_q;
       single_s4 <= single_q;
