@@ -364,16 +364,35 @@ operation every two cycles, reading on even cycles and writing back on odd
 ones. Writes that land one or three cycles after a younger read of the
 same bank and set are bypassed. For a write in the next cycle the engine
 registers the written line in place of the RAM output. For a write in the
-cycle of the key compare it decodes the written line once more and
-compares against those ways in place of the ones it read. Either way the
-younger operation sees the entry inserted, removed, aged, repaired or
-injected exactly as the RAM will hold it. An operation never reads a bank
-and set that an older operation in flight will write later than that: it
-waits in the set interlock until the older write is one of the two it can
-bypass. The interlock window is therefore 3 slots on the node table
+cycle of the key compare it compares against the written ways in place of
+the ones it read. These come from registers loaded with the line, before
+encoding, together with the error flags and data that the decoder would
+give for an armed injection. The choice between the two views is also
+registered with the write, from the set of the operation one stage before
+the compare, so neither a decoder nor a set compare sits in front of the
+key compare.
+Either way the younger operation sees the entry inserted, removed, aged,
+repaired or injected exactly as the RAM will hold it. An operation never
+reads a bank and set that an older operation in flight will write later
+than that: it waits in the set interlock until the older write is one of the
+two it can bypass. The interlock window is therefore 3 slots on the node table
 (written 11 cycles after the read), 4 on the drop table (13 cycles) and 2 on
 the proxy table (9 cycles). Scrub and management operations enter in free slots. A
 corrected entry is written back, and an uncorrectable one is invalidated.
+
+A bypassed operation must see what it would have seen had it waited. Three
+rules hold this:
+
+- Nothing stalls between a read and its write-back. The slot pipeline has
+  no enable, and a record is taken only while the commit queue has a place
+  for it (16 records), so back-pressure on the commit stops new records at
+  issue and never delays a write-back.
+- An entry is stamped with the table's time in the cycle before its write,
+  and an operation takes the time it ages entries against in its key-compare
+  cycle. A bypassed compare is in the write cycle or later, so a time step
+  between them ages the new entry by one tick and never below zero.
+- A bypassed line is taken whole, whatever the set flag of the read says, so
+  the first write to a set after a clear reaches a younger read as written.
 
 The bypass covers two slots only. An operation that issues in the slot right
 after an older one on the same set would need the older write-back two
@@ -547,8 +566,9 @@ Throughput
        for 1,522-byte frames
      - 71.9 M/s (one line per eight cycles)
    * - Frame records and table operations
-     - at most 44.6 M/s from three ports of 64-byte frames, plus the host
-     - 287.5 M/s (one per two cycles)
+     - 44.6 M/s from three ports of 64-byte frames, plus up to 71.9 M/s
+       from the host (one-line frames, one line per eight cycles)
+     - 287.5 M/s (one per two cycles), 104 M/s for the worst same-entry mix
    * - Reader words per port
      - 156.25 M/s
      - 287.5 M/s (four words per eight cycles)
@@ -584,6 +604,33 @@ back to back:
      - 8.99 (14.0 without the bypass)
 
 Three ports of minimum frames need one record every 12.9 cycles.
+
+The host adds the most records with frames of 14 to 32 bytes, which fill
+one line. Its line writer takes one line per eight cycles, so the host can
+offer one record every 8 cycles, and all four sources together one every
+4.83 cycles (20.7 per 100 cycles). The worst mix for the pipeline is one DAN
+on both LANs with copies that meet, and a SAN whose frames come from the
+interlink and from the host under the same source address, so that every
+host record waits on the proxy entry of the one before it.
+``tables_decide_host_burst`` offers that mix back to back and gets 3,200
+records through in 17,655 cycles, 18.1 per 100 cycles. At the full host rate
+the pipeline is therefore short by about one record in eight.
+
+The excess is held back at the host. The records wait in the buffer
+manager's record queue, the line writer keeps a finished frame's last line
+until the queue has room, and the arbiter grants no source whose gather
+buffer is full. A port's ingress FIFO would overflow (dropping the frame and
+counting it in ``MIB_RX_OVERFLOW``) only if its last line waited longer than
+the FIFO covers. ``top_worst_rate_short_host`` runs the mix at the top level
+with 20-byte host frames: the pipeline passes 18.16 records per 100 core
+cycles, the host gets 10.40 frames per 100 cycles instead of 12.5, and no
+port overflows or loses a frame. The host's share never falls below what the
+interface promises (one word cycle in eight, one 14-byte frame per 16
+cycles), which with the three ports needs 14.0 records per 100 cycles.
+
+Scrub operations enter only in slots where no record issues, so they take
+no capacity from records. In the worst mix above, 14 of every 22 slots are
+spent waiting on the interlock and are free for the scrubber.
 
 Latency
 ~~~~~~~

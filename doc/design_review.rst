@@ -11,6 +11,10 @@ their results are those of the regression, not of this table. A part marked
 Rows from DR-23 on were found after the RTL was written, while top-level
 tests were written from the interface note.
 
+Rows from DR-31 on come from an outside review of the write-back bypass of
+the hashed-table engine, made from the requirements and the two notes
+without the RTL. Each case was then worked against the RTL.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 34 8 30 22
@@ -334,3 +338,89 @@ tests were written from the interface note.
      - The engine and decision tests and the bounded check, unchanged
        (``tables_engine_*``, ``tables_decide_*``, ``bnl_hash_table.sby``
        task ``bmc``)
+   * - DR-31
+     - Both copies of a frame meet at zero skew. A's drop-table write is due
+       13 cycles after its read, and B reads 10 cycles after A, relying on
+       the bypass. If a stall downstream (a full hand-over to the buffer
+       manager) held A's commit, and the drop write waited for the commit,
+       B would read before the write, miss, and be delivered a second time.
+     - high
+     - None needed. The slot pipeline has no enable, so every write-back
+       lands a fixed number of cycles after its read. The commit queue holds
+       every record in flight, and a record is taken only with a free place,
+       so commit back-pressure stops new records at issue. The architecture
+       note now states the rule.
+     - ``tables_decide_commit_stall_pairs`` (both copies of 400 frames back
+       to back, the commit ready one cycle in ten, every LAN B copy
+       discarded as a duplicate)
+   * - DR-32
+     - An entry stamped at its write-back and a younger bypassed read that
+       takes its age reference at the read. A time step between them gives
+       an age of 65,535, so the fresh entry counts as expired and a
+       duplicate is delivered.
+     - high
+     - None needed. The stamp is the time in the cycle before the write, and
+       the age reference is taken in the key-compare cycle, which for a
+       bypassed read is the write cycle or later. The architecture note now
+       states the order.
+     - ``tables_engine_age_tick`` (time steps on 30% of cycles and every
+       write stamped with the current time, 434 bypassed hits across a time
+       step, and no entry stamped after the compare that read it). A copy of
+       the engine that takes the reference three cycles early fails it.
+   * - DR-33
+     - Host frames of 14 to 32 bytes fill one line, so the host can offer a
+       record every 8 cycles. With one DAN at zero skew and a SAN that sends
+       on the interlink and from the host, the pipeline needs one record per
+       4.83 cycles, and the budget did not say where a backlog goes or what
+       the scrubber gets.
+     - medium
+     - None in the RTL. The pipeline takes 18.1 records per 100 cycles of
+       that mix against 20.7 offered, and the excess holds back the host,
+       which still gets more than its guaranteed word cycle in eight. At the
+       top level the host got 10.40 frames per 100 cycles, and no port frame
+       overflowed or was lost. Scrubs use only slots with no record. The
+       budget in the architecture note now gives these figures.
+     - ``tables_decide_host_burst``, ``top_worst_rate_short_host``
+   * - DR-34
+     - The late bypass decoded the written line in the compare cycle, so
+       SECDED decode, the way select and the 48-bit key compare shared one
+       cycle, against the rule that decode has its own stage. ``make
+       synth`` had its worst path there (node table, ``write_line`` to
+       ``match_q``).
+     - medium
+     - The written ways are registered with the line, before encoding,
+       with the flags and data the decoder would give for an armed
+       injection. The select between the read and the written ways is
+       registered with the write, and both sets of ways are compared and
+       aged before it picks the results, so the stage holds one compare or
+       subtract and a multiplexer. ``make synth`` met 1,739 ps with 47 ps to
+       spare before (470,274 cells, 107,060 registers) and 38 ps after
+       (458,667 cells, 108,572 registers), its latest path now the drop
+       table's 16-bit age subtract, which the synthesis tool builds as a
+       ripple chain to save area.
+     - ``make synth``, and the checker's comparison of the bypassed ways
+       with a decode of the written line in every engine and decision test
+       (``tables_engine_same_set`` bypasses 3,992 operations with
+       injections)
+   * - DR-35
+     - An operation finds an uncorrectable entry, counts it and invalidates
+       it. A younger operation read the bad line from the RAM before that
+       write, but takes the written line through the bypass. The note did
+       not say whether it counts the error again or reports it to software.
+     - low
+     - None needed in the RTL. Errors are counted by the write-back that
+       rewrites the line, and the younger operation sees only the written
+       line. The interface note now says so.
+     - ``tables_engine_same_set``, ``tables_engine_ecc`` (counts checked
+       against the model, write-back by write-back)
+   * - DR-36
+     - The first insert to a set after a core reset, with a younger read of
+       the set through the bypass. If the read's clear set flag masked the
+       forwarded line, the younger operation would miss the new entry.
+     - low
+     - None needed. The set flag gates only the RAM output, and both bypass
+       paths take the written line whole. The architecture note now states
+       the rule.
+     - ``tables_engine_first_insert`` (the table cleared before each of 40
+       rounds, 394 bypassed hits on a set's first write). A copy of the
+       engine whose near bypass obeys the flag fails it.

@@ -1021,8 +1021,10 @@ here. Their exact scope, where the list leaves a choice, is as follows.
   host included, that are not dropped at ingress.
 - ``MIB_SUP_TX`` counts supervision frames built, one per frame, although
   each is sent on both LANs.
-- Each memory error counter counts each read that finds the error. A buffer
-  word with an uncorrectable error read by two ports is counted twice.
+- Each buffer, descriptor and next-pointer error counter counts each read
+  that finds the error. A buffer word with an uncorrectable error read by
+  two ports is counted twice. The table error counters follow the rule under
+  `Table entries`_.
 - The time a LAN is reported silent, ``IRQ_LAN_A_SILENT`` and
   ``MIB_LAN_A_SILENT`` are raised together, and likewise for LAN B.
 
@@ -1036,6 +1038,18 @@ all pass through one pipeline per table. Each operation sees the writes of
 every operation that entered before it. An uncorrectable entry met by a
 software access is reported in the ``error`` bit, then invalidated and
 counted as for traffic.
+
+A table error is counted, and its interrupt raised, when the operation that
+finds it in the bank it targets writes the line back corrected or with the
+entry invalidated. Each counter counts once per line written back, however
+many of its four entries were in error. An error found in another bank of a
+lookup is counted by the next operation that rewrites that line, usually the
+scrub that the lookup requests. An operation that reads a line which an
+older operation is still to write back sees the written line in place of the
+RAM's. The errors of the replaced line are counted by the older operation
+alone, and the younger one neither counts nor reports them (``error`` bit or
+interrupt). It reports only errors in the written line, such as an injected
+one, so each table error is counted once.
 
 An index is {set, bank, way}, with the way in bits 1:0 and the bank in bits
 3:2. An entry occupies the four ``TABLE_DATA`` words as one 128-bit value,

@@ -98,6 +98,12 @@ Their tests are listed in ``dv/tables``, ``dv/bufmgr``, ``dv/mac`` and
        ``tables_engine_same_set`` every operation uses one key, with 10% of
        the write-backs injecting a flip, and at least 1,000 operations must
        take an older write through the bypass.
+   * - ``tables_engine_age_tick``, ``tables_engine_first_insert``
+     - The engine test with time stepping on 30% of the cycles and every
+       write stamped with the current time, and with the table cleared
+       before each of 40 rounds. No entry may be stamped after the compare
+       that reads it, and at least 200 bypassed hits must fall across a
+       time step or on the first write to a set since the clear.
    * - ``tables_decide_random``, ``tables_decide_back_to_back``,
        ``tables_decide_congestion``, ``tables_decide_one_node``
      - The decision pipeline with all three tables against a behavioural
@@ -147,6 +153,16 @@ Their tests are listed in ``dv/tables``, ``dv/bufmgr``, ``dv/mac`` and
        the interlock window. Every record must be taken within 20 cycles of
        being offered, at least 11 records per 100 cycles, and the outcomes
        must match the model.
+   * - ``tables_decide_commit_stall_pairs``
+     - The same pairs with the commit ready one cycle in ten, so that the
+       record store fills while both copies of a frame are in flight. The
+       outcomes must match the model.
+   * - ``tables_decide_host_burst``
+     - For each of 400 frames, both copies from one node, one interlink
+       record and five host records from the interlink's SAN, offered back
+       to back. The outcomes must match the model, at no less than 14
+       records per 100 cycles, the rate the ports and the host's guaranteed
+       share need.
    * - ``bufmgr_random``, ``bufmgr_backpressure``, ``bufmgr_dual_lan_release``
      - The buffer manager with models of its sources, the decision pipeline,
        the queues and the editor: random traffic with oversize frames,
@@ -274,7 +290,8 @@ default build are listed in ``dv/top/tests.list``.
        and 1,520 to 1,529-byte frames with and without a valid trailer.
    * - ``top_host``
      - Host frames both ways.
-   * - ``top_worst_rate``, ``top_worst_rate_shared``
+   * - ``top_worst_rate``, ``top_worst_rate_shared``,
+       ``top_worst_rate_short_host``
      - The decision pipeline's worst same-set load: one DAN's 64-byte frames
        at line rate on both LANs, three frames apart, one SAN's 64-byte frames
        at line rate on the interlink, and the host sending 64-byte frames
@@ -283,8 +300,9 @@ default build are listed in ``dv/top/tests.list``.
        against each other. Scrubbing is on, and the node table is searched
        for the DAN and drop entries read through the registers throughout.
        In the shared form the host sends as the interlink's SAN, so one proxy
-       entry takes both streams. No DAN frame may be lost or duplicated and no
-       ingress overflow counted. The LANs are oversubscribed, so each frame
+       entry takes both streams, and in ``top_worst_rate_short_host`` it
+       sends 20-byte frames, one line each, as that SAN. No DAN frame may be
+       lost or duplicated and no ingress overflow counted. The LANs are oversubscribed, so each frame
        missing there must be an admission refusal. Every counter must match
        the model, and the record rate is printed.
    * - ``top_line_rate``, ``top_latency``
@@ -496,6 +514,11 @@ commits ed222e5 and e6035fb (the two live failure tests). They shift a little as
      - 11.86 records per 100 core cycles, one proxy entry taking 38,728
        interlink and host records (one per 15 cycles), with the same
        outcome.
+   * - ``top_worst_rate_short_host``
+     - 105,268 records in 579,689 core cycles, 18.16 per 100 cycles, of
+       which 10.40 are the host's, against 12.5 that the host's line slots
+       allow. No ingress overflow and no DAN frame lost or duplicated. The
+       host was held back.
    * - ``top_lan_b_fail_live``
      - 5,500 frames, 3,001 of them lost on LAN B: 2,999 while it was down,
        the cut one, and one dropped in the fault window after the return. None
@@ -716,10 +739,13 @@ The open issues of the regression are listed below.
   worst same-set load with the host and table reads added. Both pass with
   the bypass, at 11.86 records per 100 core cycles (5.18 from the one
   node) and no ingress overflow, so the arrivals, not the pipeline, set
-  that rate.
-- The write-back bypass of the hashed-table engine changes the decision
-  pipeline's architecture and has not yet been through a design review by
-  reviewers outside the change.
+  that rate. With one-line host frames from the interlink's SAN the
+  pipeline is oversubscribed: the ports and the host's line slots offer
+  20.7 records per 100 cycles, and ``tables_decide_host_burst`` takes 18.1.
+  ``top_worst_rate_short_host`` shows the excess held back at the host
+  (10.40 host frames per 100 cycles instead of 12.5) with no port frame
+  lost. That test is one run of the streams' alignment, and no bound shows
+  that a port's ingress FIFO can never overflow under this load.
 - No top-level test has both LANs out of window while a resynchronization run
   is open. The per-LAN run rule is checked in the design only by the decision
   testbench (``tables_decide_both_out``, ``tables_decide_stray_copy``).
@@ -752,10 +778,13 @@ The open issues of the regression are listed below.
   with macros routed clean but left both macros unpowered. The counter store
   may have to move onto another macro.
 - On both builds the core clock passes synthesis only by the tool's estimate
-  of the layout (92 ps to spare on the full-size build, 40 ps on the
-  place-and-route build, ``make synth`` and ``make synth-pnr``). Timed with ideal clocks and
-  wires by fan-out alone they miss by 74 ps and 57 ps, so a layout of the
-  whole block may still miss 1,739 ps.
+  of the layout (38 ps to spare on the full-size build, 40 ps on the
+  place-and-route build, ``make synth`` and ``make synth-pnr``). Timed with
+  ideal clocks and wires by fan-out alone they miss by 85 ps (a frame
+  counter of the forwarding unit) and 57 ps, so a layout of the whole block
+  may still miss 1,739 ps. The place-and-route build and the unit layouts
+  of ``make pnr`` predate the change of the hashed-table engine's late
+  bypass and have not been run again.
 - The release flow has not been run: place and route, the routed equivalence
   proofs, gate-level simulation of the netlist and timing at the slow and fast
   corners. ``make synth-pnr`` meets 1,739 ps on the place-and-route build by
