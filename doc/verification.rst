@@ -664,8 +664,9 @@ unit's tests on the copy. A mutant is killed when a test fails by a check or
 by its cycle watchdog. A copy that does not build, or a run stopped by the
 wall-clock limit, is reported as such and is not a kill. A survivor gets a new
 test or a proof of equivalence, and at most two are waived, each with its
-reason in ``dv/mutants/waivers.tsv``. The table of 30 mutants is not yet
-drawn.
+reason in ``dv/mutants/waivers.tsv``. The table holds 28 mutants. M24 left
+it when the hashed-table engine's key compare, the line it changed, was
+rewritten for the late bypass.
 
 Netlist and release
 -------------------
