@@ -241,32 +241,16 @@ module bnl_hash_table
   end
 
   // S3: LATE BYPASS
-  // A write in the compare cycle of a younger read of its bank and set is
-  // decoded here and replaces that bank's decoded ways, so the operation two
-  // slots behind the last bypassed one may issue too. Every bank is written
-  // with the same line.
+  // A write in the compare cycle of a younger read of its bank and set
+  // replaces that bank's decoded ways, so the operation two slots behind the
+  // last bypassed one may issue too. Every bank is written with the same line.
+  // The ways come from registers loaded with the line, unencoded and with the
+  // decoder's view of any injected flips, to keep a decoder off the compare
+  // path.
   way_t [ TableWays-1:0] late_ways;
   logic [ TableWays-1:0] late_single;
   logic [ TableWays-1:0] late_double;
   logic [TableBanks-1:0] late_forward;
-
-  for (genvar w = 0; w < TableWays; w++) begin : g_late_decode
-    bnl_secded_dec #(
-        .DataW(WayW)
-    ) u_dec (
-        .code        (write_line[0][w*CodeW+:CodeW]),
-        .data        (late_ways[w]),
-        .single_error(late_single[w]),
-        .double_error(late_double[w])
-    );
-  end
-
-  always_comb begin
-    for (int b = 0; b < TableBanks; b++) begin
-      late_forward[b] = write_enable[b] && write_set == stage_op[2].sets[b]
-          && (stage_op[2].lookup || stage_op[2].bank == table_bank_t'(b));
-    end
-  end
 
   // The compare stage's view of every way: the registered decode, or the
   // late bypass.
@@ -289,6 +273,29 @@ module bnl_hash_table
   end
 
   // S3: KEY COMPARE AND AGE
+  // The read ways and the late ways are compared and aged apart, and the late
+  // bypass select picks among the results, so that its fan-out comes after
+  // the adders rather than before them.
+  logic [NumEntries-1:0] read_usable;
+  logic [NumEntries-1:0] read_match;
+  coarse_t [NumEntries-1:0] read_age;
+  logic [TableWays-1:0] late_usable;
+  logic [TableWays-1:0] late_match;
+  coarse_t [TableWays-1:0] late_age;
+
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      read_usable[e] = read_way_q[e].valid && !read_double_q[e];
+      read_match[e]  = read_usable[e] && read_way_q[e].key == stage_op[2].key;
+      read_age[e]    = now - read_way_q[e].stamp;
+    end
+    for (int w = 0; w < TableWays; w++) begin
+      late_usable[w] = late_ways[w].valid && !late_double[w];
+      late_match[w]  = late_usable[w] && late_ways[w].key == stage_op[2].key;
+      late_age[w]    = now - late_ways[w].stamp;
+    end
+  end
+
   logic [NumEntries-1:0] usable_q;
   logic [NumEntries-1:0] match_q;
   coarse_t [NumEntries-1:0] age_q;
@@ -299,9 +306,15 @@ module bnl_hash_table
   always_ff @(posedge clk) begin
     if (stage_valid[2]) begin
       for (int e = 0; e < NumEntries; e++) begin
-        usable_q[e] <= way_q[e].valid && !double_q[e];
-        match_q[e]  <= way_q[e].valid && !double_q[e] && way_q[e].key == stage_op[2].key;
-        age_q[e]    <= now - way_q[e].stamp;
+        if (late_forward[e/TableWays]) begin
+          usable_q[e] <= late_usable[e%TableWays];
+          match_q[e]  <= late_match[e%TableWays];
+          age_q[e]    <= late_age[e%TableWays];
+        end else begin
+          usable_q[e] <= read_usable[e];
+          match_q[e]  <= read_match[e];
+          age_q[e]    <= read_age[e];
+        end
       end
       way_s4    <= way_q;
       single_s4 <= single_q;
@@ -615,10 +628,51 @@ module bnl_hash_table
     end
   end
 
+  // DECODER VIEW OF THE WRITTEN WAYS
+  // One flipped bit is corrected and two pass through to the data, as the
+  // decoder of a younger read would see them.
+  logic flip_a;
+  logic flip_b;
+  way_t [TableWays-1:0] view_ways;
+  logic [TableWays-1:0] view_single;
+  logic [TableWays-1:0] view_double;
+
+  assign flip_a = inject_bit_a < InjectBitW'(CodeW);
+  assign flip_b = inject_double && inject_bit_b < InjectBitW'(CodeW) && inject_bit_b != inject_bit_a;
+
+  always_comb begin
+    for (int w = 0; w < TableWays; w++) begin
+      logic flipped;
+      flipped = inject_here && wb_context.way == table_way_t'(w);
+      view_single[w] = flipped && (flip_a ^ flip_b);
+      view_double[w] = flipped && flip_a && flip_b;
+      view_ways[w] = new_ways[w];
+      if (view_double[w]) view_ways[w] = new_ways[w] ^ flip_mask[WayW-1:0];
+    end
+  end
+
+  // The late bypass select is registered with the write, from the set of the
+  // operation one stage before the compare, to keep the set compare off the
+  // compare stage.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      late_forward <= '0;
+    end else begin
+      for (int b = 0; b < TableBanks; b++) begin
+        late_forward[b] <= wb_write && wb_context.bank == table_bank_t'(b)
+            && wb_context.set == stage_op[1].sets[b]
+            && (stage_op[1].lookup || stage_op[1].bank == table_bank_t'(b));
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (wb_write) begin
       write_set <= wb_context.set;
       for (int b = 0; b < TableBanks; b++) write_line[b] <= new_codes;
+      late_ways   <= view_ways;
+      late_single <= view_single;
+      late_double <= view_double;
     end
   end
 
