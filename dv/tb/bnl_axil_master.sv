@@ -35,6 +35,9 @@ module bnl_axil_master #(
   bit write_busy = 0;
   bit read_busy = 0;
   longint protocol_errors = 0;
+  realtime ar_time = -1.0;  // edge of the last accepted address or data
+  realtime aw_time = -1.0;
+  realtime w_time = -1.0;
 
   initial begin
     awaddr  = '0;
@@ -58,6 +61,11 @@ module bnl_axil_master #(
 
   task automatic write(input logic [AddrW-1:0] addr, input logic [DataW-1:0] data,
                        output logic [1:0] resp);
+    write_strobe(addr, data, '1, resp);
+  endtask
+
+  task automatic write_strobe(input logic [AddrW-1:0] addr, input logic [DataW-1:0] data,
+                              input logic [DataW/8-1:0] strobe, output logic [1:0] resp);
     wait (!write_busy);
     write_busy = 1;
     while (rst) @(posedge clk);
@@ -67,14 +75,16 @@ module bnl_axil_master #(
         awaddr  <= addr;
         awvalid <= 1'b1;
         do @(posedge clk); while (!awready && !rst);
+        aw_time = $realtime;
         awvalid <= 1'b0;
       end
       begin
         random_wait();
         wdata  <= data;
-        wstrb  <= '1;
+        wstrb  <= strobe;
         wvalid <= 1'b1;
         do @(posedge clk); while (!wready && !rst);
+        w_time = $realtime;
         wvalid <= 1'b0;
       end
     join
@@ -95,6 +105,7 @@ module bnl_axil_master #(
     araddr  <= addr;
     arvalid <= 1'b1;
     do @(posedge clk); while (!arready && !rst);
+    ar_time = $realtime;
     arvalid <= 1'b0;
     random_wait();
     rready <= 1'b1;

@@ -29,7 +29,13 @@ module bnl_tb;
   logic lan_b_clk = 1'b0;
   logic interlink_clk = 1'b0;
 
-  initial forever #(CorePeriod / 2) clk_core = ~clk_core;
+  // A test may run the core below its specified rate (+core_period_ns).
+  realtime core_period = CorePeriod;
+
+  initial begin
+    void'($value$plusargs("core_period_ns=%f", core_period));
+    forever #(core_period / 2) clk_core = ~clk_core;
+  end
 
   initial begin
     #0.37;
@@ -1322,6 +1328,7 @@ module bnl_tb;
   // RECOVERY, TIME AND SUPERVISION TESTS
   `include "bnl_tb_recovery.svh"
   `include "bnl_tb_control.svh"
+  `include "bnl_tb_regs.svh"
 
   task automatic run_test(string name);
     case (name)
@@ -1368,6 +1375,12 @@ module bnl_tb;
       "top_round_robin": test_round_robin();
       "top_table_done_irq": test_table_done_irq();
       "top_bus_reset_idle_host": test_bus_reset_idle_host();
+      "top_regs_access": test_regs_access();
+      "top_regs_unaligned": test_regs_unaligned();
+      "top_regs_shadow": test_regs_shadow();
+      "top_regs_same_cycle": test_regs_same_cycle();
+      "top_regs_counters": test_regs_counters();
+      "top_regs_rx_overflow": test_regs_rx_overflow();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
