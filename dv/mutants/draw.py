@@ -46,7 +46,7 @@ SKIP = re.compile(r"^\s*(//|/\*|\*|module|endmodule|import|localparam|parameter|
 
 def candidate_lines(unit_dirs):
     lines = []
-    for unit, folder in unit_dirs:
+    for unit, folder, only in unit_dirs:
         for name in sorted(os.listdir(os.path.join(ROOT, folder))):
             if not name.endswith(".sv") or "checker" in name or name.endswith("_bind.sv"):
                 continue
@@ -58,6 +58,8 @@ def candidate_lines(unit_dirs):
                     code = text.split("//", 1)[0].rstrip()
                     if not code.strip() or SKIP.match(code):
                         continue
+                    if only and not re.search(only, code, re.IGNORECASE):
+                        continue
                     if any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
                         lines.append((unit, path, number, code))
     return lines
@@ -68,15 +70,18 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=62439)
     parser.add_argument("--unit", action="append", required=True,
-                        help="unit=folder[:tests], for example mac=rtl/mac:mac")
+                        help="unit=folder[@word][:tests], for example mac=rtl/mac:mac; with "
+                             "@word only lines that contain the word are drawn, for a unit "
+                             "that shares its folder, such as proxy=rtl/tables@proxy:tables")
     arguments = parser.parse_args()
 
     unit_dirs = []
     tests_of = {}
     for spec in arguments.unit:
         unit, _, rest = spec.partition("=")
-        folder, _, tests = rest.partition(":")
-        unit_dirs.append((unit, folder))
+        place, _, tests = rest.partition(":")
+        folder, _, only = place.partition("@")
+        unit_dirs.append((unit, folder, only))
         tests_of[unit] = tests or unit
 
     existing = set()
