@@ -8,10 +8,6 @@ include tools/tools.mk
 
 .PHONY: ci lint test elab model formal formal-ci coverage mutants mutants-ci synth synth-pnr clean
 
-# Units whose planted faults are all caught or waived. The management block
-# joins when a test catches its survivor.
-MUTANT_UNITS_CI ?= cdc,bufmgr,tables,fwd,editor,sup
-
 ci: lint test elab formal-ci mutants-ci
 
 # LINT
@@ -33,11 +29,9 @@ elab:
 	$(foreach build,$(ELAB_BUILDS),$(call elab_build,$(build)) &&) true
 
 # MUTANTS (deliberate test bugs applied to copies)
-mutants:
+# CI runs every row of the table, as make mutants does.
+mutants mutants-ci:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
-
-mutants-ci:
-	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --units $(MUTANT_UNITS_CI)
 
 # FORMAL
 # Every proof job. CI runs the jobs that finish in minutes: both buffer-manager

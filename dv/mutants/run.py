@@ -37,6 +37,19 @@ def read_waivers():
     return waived
 
 
+def known_failures():
+    """Tests that fail on the design, which would kill every mutant they run against."""
+    names = set()
+    path = os.path.join(ROOT, "dv", "known_failures.list")
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split("#", 1)[0].split()
+                if fields:
+                    names.add(fields[0])
+    return names
+
+
 def test_names(column):
     """The tests column names units (their whole tests.list) and single tests."""
     names = []
@@ -142,6 +155,12 @@ def main():
     if not rows:
         sys.exit("no mutants selected")
     waived = read_waivers()
+    failing = known_failures()
+    for row in rows:
+        listed = failing.intersection(test_names(row["tests"]))
+        if listed:
+            sys.exit(f"{row['id']} runs known failures {', '.join(sorted(listed))}, "
+                     "which would count as kills")
 
     outcomes = {}
     with concurrent.futures.ThreadPoolExecutor(arguments.jobs) as pool:
