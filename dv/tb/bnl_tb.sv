@@ -1381,6 +1381,7 @@ module bnl_tb;
       "top_regs_same_cycle": test_regs_same_cycle();
       "top_regs_counters": test_regs_counters();
       "top_regs_rx_overflow": test_regs_rx_overflow();
+      "top_regs_flush_held_host": test_regs_flush_held_host();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

@@ -1486,6 +1486,87 @@ task automatic test_regs_counters();
   allow_rise(box_index(BoxDescCorrected), 1, 8);
   counters_check("single-bit descriptor");
 
+  // The host output is held, so its queue takes every cell and the
+  // interlink runs out of buffer.
+  step("buffer exhaustion behind a held host port");
+  set_thresholds(3, (1 << MapCellCountW) - 1);
+  counters_mark();
+  model.seq_gaps_ok = 1;
+  host_out.ready_percent = 0;
+  for (int i = 0; i < 200; i++) push_interlink(150, 1504, 0, 1, Broadcast);
+  drain();
+  host_out.ready_percent = 70;
+  drain();
+  wait_core(700);
+  counters_read_all();
+  begin
+    longint no_buffer;
+    longint host_sent;
+    longint host_refused;
+    longint lan_sent[2];
+    longint lan_refused[2];
+    no_buffer = longint
+        '(counter_now[port_index(2, CntNoBuffer)] - counter_base[port_index(2, CntNoBuffer)]);
+    host_sent = longint
+        '(counter_now[port_index(3, CntTxFrames)] - counter_base[port_index(3, CntTxFrames)]);
+    host_refused = longint
+        '(counter_now[port_index(3, CntAdmitDrop)] - counter_base[port_index(3, CntAdmitDrop)]);
+    for (int lan = 0; lan < 2; lan++) begin
+      lan_sent[lan] = longint
+          '(counter_now[port_index(lan, CntTxFrames)] - counter_base[port_index(lan, CntTxFrames)]);
+      lan_refused[lan] = longint'(counter_now[port_index(lan, CntAdmitDrop)] -
+                                  counter_base[port_index(lan, CntAdmitDrop)]);
+      if (lan_sent[lan] + lan_refused[lan] != 200 - no_buffer) begin
+        tb_fail($sformatf(
+                "LAN %0d sent %0d and refused %0d of %0d stored frames",
+                lan,
+                lan_sent[lan],
+                lan_refused[lan],
+                200 - no_buffer
+                ));
+      end
+      allow_rise(port_index(lan, CntTxFrames), lan_sent[lan], lan_sent[lan]);
+      allow_rise(port_index(lan, CntTxOctets), lan_sent[lan] * 1510, lan_sent[lan] * 1510);
+      allow_rise(port_index(lan, CntAdmitDrop), lan_refused[lan], lan_refused[lan]);
+    end
+    $display("BNL_INFO host held: %0d frames found no buffer, host sent %0d and refused %0d",
+             no_buffer, host_sent, host_refused);
+    if (no_buffer < 1) tb_fail("no interlink frame found the buffer full");
+    if (host_sent + host_refused != 200 - no_buffer) begin
+      tb_fail($sformatf(
+              "host sent %0d and refused %0d of %0d stored frames",
+              host_sent,
+              host_refused,
+              200 - no_buffer
+              ));
+    end
+    expect_rise(port_index(2, CntRxFrames), 200);
+    expect_rise(port_index(2, CntRxOctets), 200 * 1504);
+    expect_rise(port_index(2, CntRxBroadcast), 200);
+    allow_rise(port_index(2, CntNoBuffer), no_buffer, no_buffer);
+    allow_rise(port_index(3, CntTxFrames), host_sent, host_sent);
+    allow_rise(port_index(3, CntTxOctets), host_sent * 1500, host_sent * 1500);
+    allow_rise(port_index(3, CntAdmitDrop), host_refused, host_refused);
+  end
+  counters_check("buffer exhaustion behind a held host port");
+  model.seq_gaps_ok = 0;
+  set_thresholds(3, -1);
+  counters_mark();
+
+  step("host frame cut by a bus reset");
+  host_out.ready_percent = 5;
+  stored = new_frame(san_mac(151), 1500, 0, 3'd0, Broadcast);
+  framed = with_fcs(stored);
+  push_port(2, new_item(framed, 1));
+  while (!host_out.in_packet) @(posedge clk_core);
+  pulse_reset("bus", 3);
+  host_out.ready_percent = 70;
+  expect_received(2, framed);
+  expect_lan_copy_out(0, stored);
+  expect_lan_copy_out(1, stored);
+  expect_rise(box_index(BoxHostOutAborted));
+  counters_check("host frame cut by a bus reset");
+
   step("counters not moved");
   for (int i = 0; i < MapMibCount; i++) begin
     if (i % 32 >= CntAdmitDrop + MapClasses && i < 128) continue;
@@ -1494,6 +1575,50 @@ task automatic test_regs_counters();
       $display("BNL_INFO counter not moved by this test: %s", counter_label(i));
   end
   for (int i = 0; i < 10; i++) void'(push_pair(159, random_length(64, 1528)));
+endtask
+
+// HELD HOST PORT DISABLED
+// The host holds its output with a frame started on m_axis, and the host
+// port is disabled. That frame must finish and the queued ones be flushed.
+task automatic test_regs_flush_held_host();
+  int frames;
+  longint sent;
+  longint flushed;
+  longint stomped;
+
+  frames = 40;
+  model.check_counters = 0;
+  counters_mark();
+  host_out.ready_percent = 0;
+  for (int i = 0; i < frames; i++) push_interlink(152, 1504, 0, 1, Broadcast);
+  drain();
+  if (m_axis_tvalid !== 1'b1) tb_fail("no host frame waits on m_axis");
+
+  step("host port disabled with its output held");
+  reg_write(OffPortEnable, 32'h7);
+  commit();
+  port_cycles(50);
+  host_out.ready_percent = 70;
+  drain();
+  reg_write(OffPortEnable, 32'hF);
+  commit();
+  wait_usable(4'hF);
+  wait_core(700);
+  counters_read_all();
+  sent =
+      longint'(counter_now[port_index(3, CntTxFrames)] - counter_base[port_index(3, CntTxFrames)]);
+  flushed =
+      longint'(counter_now[port_index(3, CntFlushed)] - counter_base[port_index(3, CntFlushed)]);
+  stomped = longint
+      '(counter_now[port_index(3, CntTxStomped)] - counter_base[port_index(3, CntTxStomped)]);
+  $display("BNL_INFO host port disabled: sent %0d, flushed %0d, stomped %0d of %0d", sent, flushed,
+           stomped, frames);
+  if (sent + flushed != longint'(frames)) begin
+    tb_fail($sformatf("host sent %0d and flushed %0d of %0d frames", sent, flushed, frames));
+  end
+  if (flushed < 1) tb_fail("disabling the held host port flushed nothing");
+  if (stomped != 0) tb_fail($sformatf("%0d host frames ended with the error flag", stomped));
+  for (int i = 0; i < 10; i++) push_interlink(153, random_length(64, 1522), 0, 0, Broadcast);
 endtask
 
 // RECEIVE FIFO OVERFLOW
