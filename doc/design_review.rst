@@ -209,3 +209,27 @@ their results are those of the regression, not of this table. A part marked
      - ``cdc_fifo_fast_write``, ``cdc_fifo_fast_read``,
        ``cdc_fifo_near_equal``, ``cdc_fifo_core_pair`` and their four
        ``cdc_fifo_jitter_*`` forms
+   * - DR-27
+     - The register block is checked only through the traffic tests. No
+       stimulus within the specified clocks fills an ingress FIFO, so a
+       receive overflow that is never counted goes unseen (planted fault
+       M03), and reset values, access types, strobes, refused addresses and
+       the shadow are not checked at all.
+     - medium
+     - Register tests at the top level with the register table written from
+       the register note, and a testbench plusarg that runs the core clock
+       below its rate to overflow the LAN FIFOs. Unaligned addresses are
+       answered as the aligned register, against the register note, and that
+       row is not closed.
+     - ``top_regs_access``, ``top_regs_shadow``, ``top_regs_same_cycle``,
+       ``top_regs_counters``, ``top_regs_rx_overflow``. ``top_regs_unaligned``
+       fails (known issue).
+   * - DR-29
+     - The planted faults cover seven of the eleven units. The port MAC, the
+       ingress arbiter and parser, the timestamp unit and the proxy node
+       table have none, and the register block's share is kept out of CI
+       while M03 survives, so a weak test of those units goes unnoticed.
+     - medium
+     - Eight rows drawn by the same script in those units, two each, half in
+       control logic, and every row of the table in ``make mutants-ci``.
+     - ``make mutants``

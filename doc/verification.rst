@@ -302,6 +302,50 @@ The top-level tests are listed in ``dv/top/tests.list``.
    * - ``top_bus_reset_idle_host``
      - A bus reset before any frame has gone to the host. The frames that
        follow must all reach the host, with ``HOST_OUT_ABORTED`` at 0.
+   * - ``top_regs_access``
+     - Every register read after power-up against the reset value and fields
+       of the register note, read-write and shadowed registers written with
+       four patterns and read back, read-only registers unchanged by writes,
+       byte strobes on fields and on action bits, write-one-to-clear and
+       write-one-to-set interrupt bits with the ``irq`` output, reserved
+       addresses refused with SLVERR, and a refused injection arm and table
+       start. The register table sits in the test and is written from
+       ``doc/registers.rst`` and ``include/bnl_regs.h``.
+   * - ``top_regs_unaligned``
+     - Unaligned addresses refused with SLVERR, read as zero, and writes to
+       them without effect.
+   * - ``top_regs_shadow``
+     - Every shadowed register written with values that would stop the
+       datapath, and traffic passing unchanged until the commit. The time
+       offset, the time addend, the maximum length of LAN A and the
+       promiscuous host filter each act only once committed.
+   * - ``top_regs_same_cycle``
+     - A read and a write offered on one edge: of one read-write or shadowed
+       register, of ``IRQ_STATUS`` beside its clear or set, of ``STATUS``
+       beside a commit, of ``TIME_SNAP_LOW`` beside a snapshot, and of two
+       different registers. The read must return the value before or after
+       the write, and the write must take effect once.
+   * - ``top_regs_counters``
+     - Every counter compared with its expected rise after each single
+       event, with all others still. The events are good frames of each
+       destination kind on each XGMII port, each receive error on each port,
+       a disabled port, admission refused in every class of every port, the
+       discard, repeat, window, wrong-LAN and size-mismatch cases,
+       supervision, PTP and host frames, each LAN falling silent, single and
+       double-bit errors in the buffer and each table, a single-bit
+       descriptor error, the buffer exhausted behind a held host port, and
+       a host frame cut by a bus reset.
+   * - ``top_regs_flush_held_host``
+     - The host port disabled while its output is held with a frame waiting
+       on ``m_axis``. That frame must finish without the error flag and the
+       queued ones be counted in ``FLUSHED``.
+   * - ``top_regs_rx_overflow``
+     - Both LANs at line rate with the core clock at 3.0 ns (333 MHz), below
+       its specified 575 MHz. Within the specified clocks the core empties
+       every ingress FIFO faster than a MAC fills it, so this is the only
+       stimulus that reaches ``RX_OVERFLOW``. Every frame must be counted
+       as received or as an overflow, at least one overflow must be
+       counted, and the traffic that follows must pass.
 
 Two longer runs are kept in ``dv/top/tests_long.list``. ``make test`` does
 not read that file, so they are not part of CI and are run by hand.
@@ -322,8 +366,7 @@ These top-level tests are planned and not yet written:
 
 - supervision learning of DANs, and the proxy-entry timeout
 - drops from the lowest class when trailer overhead oversubscribes a LAN
-- register access rules, a commit during traffic and the scope of each
-  counter
+- a commit during traffic
 - the leak audit running throughout a long run under traffic
 - sequence numbers that continue across a core reset, which waits for the
   send-counter store
@@ -357,6 +400,25 @@ shift a little as the RTL changes.
 
 The latency, PTP, rate and gap figures are given with the budgets in the
 architecture note.
+
+``top_regs_counters`` does not move these counters: ``NO_BUFFER`` of the
+host, ``NO_BUFFER`` and
+``FLUSHED`` of the LANs and the interlink, ``FLUSHED`` of the host (moved by
+``top_regs_flush_held_host``, which fails), the receive error counters of the
+host port (the register note gives no host event for them),
+``DESC_UNCORRECTABLE``, ``NEXT_CORRECTED``, ``NEXT_UNCORRECTABLE``,
+``AUDIT_RECLAIMED`` and the three eviction counters. ``RX_OVERFLOW`` is moved
+by ``top_regs_rx_overflow``, and ``top_ecc_next_pointer_single`` checks that
+``NEXT_CORRECTED`` rises by exactly one. The ECC and table-full tests
+(``top_ecc_descriptor``, ``top_ecc_next_pointer``,
+``top_restore_table_full``) read several of the others, and how tightly each
+is checked there has not been reviewed.
+
+The testbench takes ``+core_period_ns`` to run the core clock at another
+period. Only ``top_regs_rx_overflow`` uses it. At 4.0 ns the port cycle
+crossing's checker fires, because it assumes a core clock faster than the
+ports' by a margin, and at 3.2 ns it fires now and then. At 2.8 ns no FIFO
+overflows.
 
 Cover points
 ------------
@@ -473,12 +535,18 @@ Known issues
 
 The open issues of the regression are listed below.
 
-- Planted fault M03 (``MIB_RX_OVERFLOW`` not counted by the register block)
-  survives. No top-level stimulus within the specified clocks overflows a
-  port's ingress FIFO, because the core always drains it faster than a MAC
-  fills it, and the register block has no testbench of its own. Until a test
-  catches it, the register block's share of the planted faults stays out of
-  CI (``MUTANT_UNITS_CI`` in the Makefile).
+- ``top_regs_unaligned`` fails. An unaligned register address is answered
+  OKAY and acts on the aligned word below it (a read of 0x0001 returns the
+  ID, a write to 0x0015 writes ``IRQ_ENABLE``), where the register note has
+  every register as one aligned word and refuses an address without a
+  register with SLVERR.
+- ``top_regs_flush_held_host`` fails. When the host port is disabled while
+  a frame waits on ``m_axis``, that frame ends with the error flag and is
+  counted in both ``FLUSHED`` and ``TX_STOMPED`` of the host, where the
+  interface note lets the frame being sent finish.
+- ``RX_OVERFLOW`` is reached only with the core clock below its specified
+  rate (``top_regs_rx_overflow``), so the test also exercises the block
+  outside its specified clocks.
 - The protocol model of the discard rules (``model/prp_discard.m``) is not
   checked. Breadth first it explored 3.94 million states without an error but
   did not finish its depth bound of 30 rule firings within the five-minute
