@@ -137,6 +137,16 @@ def run_mutant(row, build_root, timeout):
     killed = [line.split()[1] for line in output.splitlines() if line.startswith("FAIL ")]
     if killed:
         return row["id"], "KILLED by " + ",".join(killed), output
+
+    # A survivor with a miter job in equiv/ is proved equivalent or stays a survivor.
+    if os.path.exists(os.path.join(ROOT, "dv", "mutants", "equiv", row["id"] + ".sby")):
+        proof = subprocess.run([sys.executable, os.path.join(ROOT, "dv", "mutants", "prove.py"),
+                                row["id"]], cwd=ROOT, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, errors="replace")
+        output += proof.stdout
+        if proof.returncode == 0:
+            return row["id"], "PROVED EQUIVALENT", output
+        return row["id"], "SURVIVED, equivalence not proved", output
     return row["id"], "SURVIVED", output
 
 
@@ -145,6 +155,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--units", default="", help="comma-separated units to run, default all")
+    parser.add_argument("--rows", default="", help="comma-separated rows to run, default all")
+    parser.add_argument("--exclude", default="", help="comma-separated rows left out")
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     arguments = parser.parse_args()
 
@@ -152,6 +164,12 @@ def main():
     if arguments.units:
         selected = arguments.units.split(",")
         rows = [row for row in rows if row["unit"] in selected]
+    if arguments.rows:
+        rows = [row for row in rows if row["id"] in arguments.rows.split(",")]
+    if arguments.exclude:
+        left_out = arguments.exclude.split(",")
+        rows = [row for row in rows if row["id"] not in left_out]
+        print(f"rows left out: {', '.join(left_out)}")
     if not rows:
         sys.exit("no mutants selected")
     waived = read_waivers()
@@ -174,12 +192,16 @@ def main():
                 handle.write(output)
 
     killed = sum(1 for state in outcomes.values() if state.startswith("KILLED"))
-    survivors = [m for m, s in outcomes.items() if s == "SURVIVED" and m not in waived]
-    broken = [m for m, s in outcomes.items() if not s.startswith("KILLED") and s != "SURVIVED"]
+    proved = sum(1 for state in outcomes.values() if state == "PROVED EQUIVALENT")
+    survivors = [m for m, s in outcomes.items() if s.startswith("SURVIVED") and m not in waived]
+    broken = [m for m, s in outcomes.items()
+              if not s.startswith("KILLED") and not s.startswith("SURVIVED")
+              and s != "PROVED EQUIVALENT"]
     for mutant in sorted(outcomes):
         if mutant in waived and outcomes[mutant] == "SURVIVED":
             print(f"{mutant} survived, waived: {waived[mutant]}")
-    print(f"{killed} killed, {len(survivors)} survived, {len(broken)} not run to a verdict")
+    print(f"{killed} killed, {proved} proved equivalent, {len(survivors)} survived, "
+          f"{len(broken)} not run to a verdict")
     sys.exit(1 if survivors or broken else 0)
 
 
