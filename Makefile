@@ -29,9 +29,17 @@ elab:
 	$(foreach build,$(ELAB_BUILDS),$(call elab_build,$(build)) &&) true
 
 # MUTANTS (deliberate test bugs applied to copies)
-# CI runs every row of the table, as make mutants does.
-mutants mutants-ci:
+# CI leaves out the two rows that survive with neither a test nor a proof:
+# M33 changes the service order of the port FIFOs, which the interface note
+# does not state, and M36 moves the PTP correction by less than its 6.4 ns
+# bound. make mutants runs every row.
+MUTANTS_OUT_OF_CI ?= M33,M36
+
+mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
+
+mutants-ci:
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --exclude $(MUTANTS_OUT_OF_CI)
 
 # FORMAL
 # Every proof job. CI runs the jobs that finish in minutes: both buffer-manager
