@@ -421,6 +421,15 @@ The register test figures below come from runs of the named tests by
 The latency, PTP, rate and gap figures are given with the budgets in the
 architecture note.
 
+The register tests leave these rules of the register note unchecked: a
+write to the table access registers while ``busy`` is set (refused with
+SLVERR), the high word latched by a counter's low-word read, and the class
+and weight clamping at fewer than eight classes, since they run only on the
+default build. ``TIME_SNAP_LOW`` and ``TIME_SNAP_HIGH`` have no stated reset
+value and are not compared after reset, and ``BUF_ERROR_ADDR`` only in its
+flag. Offsets 0x08C and 0x09C are not probed, because the note does not say
+whether the host port, which has no PHY, has latency registers.
+
 ``top_regs_counters`` does not move these counters: ``NO_BUFFER`` of the
 host, ``NO_BUFFER`` and
 ``FLUSHED`` of the LANs and the interlink, ``FLUSHED`` of the host (moved by
