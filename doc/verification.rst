@@ -566,9 +566,10 @@ table, two rows each.
    * - ``dv/mutants/run.py --rows M35,M37``, after the follow-up
      - M37 killed by ``top_regs_access``, M35 proved equivalent by
        ``dv/mutants/equiv/M35.sby``
-   * - ``make mutants-ci``
-     - every row but M33 and M36 (``MUTANTS_OUT_OF_CI``), not run as a whole
-       on this tree
+   * - ``make mutants-ci JOBS=3``, every row but M33 and M36
+       (``MUTANTS_OUT_OF_CI``)
+     - 32 killed, M35 proved equivalent, M20 and M27 waived, exit 0,
+       24 min 06 s of wall time on a less loaded machine
 
 Netlist and release
 -------------------
