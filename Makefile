@@ -9,10 +9,6 @@ include tools/tools.mk
 .PHONY: ci lint test test-long elab model formal formal-ci coverage mutants mutants-ci synth synth-pnr \
   synth-check pnr gate gate-pnr clean
 
-# Units whose planted faults are all caught or waived. The management block
-# joins when a test catches its survivor.
-MUTANT_UNITS_CI ?= cdc,bufmgr,tables,fwd,editor,sup
-
 ci: lint test elab formal-ci mutants-ci
 
 # LINT
@@ -38,11 +34,17 @@ elab:
 	$(foreach build,$(ELAB_BUILDS),$(call elab_build,$(build)) &&) true
 
 # MUTANTS (deliberate test bugs applied to copies)
+# CI leaves out the two rows that survive with neither a test nor a proof:
+# M33 changes the service order of the port FIFOs, which the interface note
+# does not state, and M36 moves the PTP correction by less than its 6.4 ns
+# bound. make mutants runs every row.
+MUTANTS_OUT_OF_CI ?= M33,M36
+
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
 
 mutants-ci:
-	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --units $(MUTANT_UNITS_CI)
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --exclude $(MUTANTS_OUT_OF_CI)
 
 # FORMAL
 # Every proof job. CI runs the jobs that finish in minutes: both buffer-manager

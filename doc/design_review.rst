@@ -333,6 +333,21 @@ tests were written from the interface note.
        ``top_ecc_descriptor_single`` (one count per flipped bit, not one per
        read). No test is known to reach the race with a commit write, which
        the assertions would catch in any run that does.
+   * - DR-27
+     - The register block is checked only through the traffic tests. No
+       stimulus within the specified clocks fills an ingress FIFO, so a
+       receive overflow that is never counted goes unseen (planted fault
+       M03), and reset values, access types, strobes, refused addresses and
+       the shadow are not checked at all.
+     - medium
+     - Register tests at the top level with the register table written from
+       the register note, and a testbench plusarg that runs the core clock
+       below its rate to overflow the LAN FIFOs. Unaligned addresses are
+       answered as the aligned register, against the register note, and that
+       row is not closed.
+     - ``top_regs_access``, ``top_regs_shadow``, ``top_regs_same_cycle``,
+       ``top_regs_counters``, ``top_regs_rx_overflow``. ``top_regs_unaligned``
+       fails (known issue).
    * - DR-28
      - ``top_seq_wrap_twice`` left out 5% of the LAN B copies, so LAN B ran
        ahead of LAN A by up to 7,000 frames, and the interlink was offered
@@ -347,6 +362,15 @@ tests were written from the interface note.
        the number of losses, as the specification does, and still counts
        every extra delivery against them. It stays in the long list.
      - ``top_seq_wrap_twice`` (``make test-long``), ``top_seq_wrap``
+   * - DR-29
+     - The planted faults cover seven of the eleven units. The port MAC, the
+       ingress arbiter and parser, the timestamp unit and the proxy node
+       table have none, and the register block's share is kept out of CI
+       while M03 survives, so a weak test of those units goes unnoticed.
+     - medium
+     - Eight rows drawn by the same script in those units, two each, half in
+       control logic, and every row of the table in ``make mutants-ci``.
+     - ``make mutants``
    * - DR-30
      - The hashed-table engine carries all 16 decoded ways, with their error
        and liveness flags, through every stage up to the result, although

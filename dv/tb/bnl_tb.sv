@@ -29,7 +29,13 @@ module bnl_tb;
   logic lan_b_clk = 1'b0;
   logic interlink_clk = 1'b0;
 
-  initial forever #(CorePeriod / 2) clk_core = ~clk_core;
+  // A test may run the core below its specified rate (+core_period_ns).
+  realtime core_period = CorePeriod;
+
+  initial begin
+    void'($value$plusargs("core_period_ns=%f", core_period));
+    forever #(core_period / 2) clk_core = ~clk_core;
+  end
 
   initial begin
     #0.37;
@@ -1353,6 +1359,7 @@ module bnl_tb;
   `include "bnl_tb_egress.svh"
   `include "bnl_tb_traffic.svh"
   `include "bnl_tb_gaps.svh"
+  `include "bnl_tb_regs.svh"
 
   task automatic run_test(string name);
     case (name)
@@ -1428,6 +1435,13 @@ module bnl_tb;
       "top_commit_threshold": test_commit_threshold();
       "top_commit_max_len": test_commit_max_len();
       "top_audit_traffic": test_audit_traffic();
+      "top_regs_access": test_regs_access();
+      "top_regs_unaligned": test_regs_unaligned();
+      "top_regs_shadow": test_regs_shadow();
+      "top_regs_same_cycle": test_regs_same_cycle();
+      "top_regs_counters": test_regs_counters();
+      "top_regs_rx_overflow": test_regs_rx_overflow();
+      "top_regs_flush_held_host": test_regs_flush_held_host();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
