@@ -342,12 +342,13 @@ tests were written from the interface note.
      - medium
      - Register tests at the top level with the register table written from
        the register note, and a testbench plusarg that runs the core clock
-       below its rate to overflow the LAN FIFOs. Unaligned addresses are
-       answered as the aligned register, against the register note, and that
-       row is not closed.
+       below its rate to overflow the LAN FIFOs. The tests found unaligned
+       addresses answered as the aligned register. The register block now
+       answers an address with either low bit set with SLVERR, and such a
+       write changes nothing.
      - ``top_regs_access``, ``top_regs_shadow``, ``top_regs_same_cycle``,
-       ``top_regs_counters``, ``top_regs_rx_overflow``. ``top_regs_unaligned``
-       fails (known issue).
+       ``top_regs_counters``, ``top_regs_rx_overflow``,
+       ``top_regs_unaligned``
    * - DR-28
      - ``top_seq_wrap_twice`` left out 5% of the LAN B copies, so LAN B ran
        ahead of LAN A by up to 7,000 frames, and the interlink was offered
@@ -512,3 +513,17 @@ tests were written from the interface note.
      - ``tables_engine_first_insert`` (the table cleared before each of 40
        rounds, 394 bypassed hits on a set's first write). A copy of the
        engine whose near bypass obeys the flag fails it.
+   * - DR-40
+     - The host holds ``m_axis_tready`` low with a frame offered, and
+       software disables the host port. The port's usable state also gated
+       the reader, so the offered frame was cut, ended with the error flag
+       and counted both as flushed and as stomped, where a disabled port
+       must finish the frame it is sending. A LAN port disabled in
+       mid-frame was cut the same way.
+     - medium
+     - The link state carries two masks: usable (enabled, out of reset,
+       link good) for taking new frames, and good (out of reset, link good)
+       for cutting a frame already loaded. A disabled port finishes its
+       frame, and only a link loss or a port reset cuts it.
+     - ``top_regs_flush_held_host``, ``top_port_disable_lan``,
+       ``top_port_disable_lan_b``, ``top_port_disable_interlink``

@@ -830,7 +830,7 @@ whether the host port, which has no PHY, has latency registers.
 ``top_regs_counters`` does not move these counters: ``NO_BUFFER`` of the
 host, ``NO_BUFFER`` and
 ``FLUSHED`` of the LANs and the interlink, ``FLUSHED`` of the host (moved by
-``top_regs_flush_held_host``, which fails), the receive error counters of the
+``top_regs_flush_held_host``), the receive error counters of the
 host port (the register note gives no host event for them),
 ``DESC_UNCORRECTABLE``, ``NEXT_CORRECTED``, ``NEXT_UNCORRECTABLE``,
 ``AUDIT_RECLAIMED`` and the three eviction counters. ``RX_OVERFLOW`` is moved
@@ -1102,15 +1102,6 @@ The open issues of the regression are listed below.
   fills it, and the register block has no testbench of its own. Until a test
   catches it, the register block's share of the planted faults stays out of
   CI (``MUTANT_UNITS_CI`` in the Makefile).
-- ``top_regs_unaligned`` fails. An unaligned register address is answered
-  OKAY and acts on the aligned word below it (a read of 0x0001 returns the
-  ID, a write to 0x0015 writes ``IRQ_ENABLE``), where the register note has
-  every register as one aligned word and refuses an address without a
-  register with SLVERR.
-- ``top_regs_flush_held_host`` fails. When the host port is disabled while
-  a frame waits on ``m_axis``, that frame ends with the error flag and is
-  counted in both ``FLUSHED`` and ``TX_STOMPED`` of the host, where the
-  interface note lets the frame being sent finish.
 - Planted faults M33 and M36 survive and are left out of ``make
   mutants-ci``, so ``make mutants`` fails on them. M33 serves the port FIFOs
   in a fixed order instead of round robin, which the interface note does not
