@@ -22,3 +22,6 @@ SYNTH_SCRIPT := tools/synth.sh
 
 # make pnr
 PNR_SCRIPT := tools/pnr.sh
+
+# make eq
+EQ_SCRIPT := tools/eq.sh

@@ -1,0 +1,122 @@
+#!/usr/bin/env bash
+# Usage: tools/eq.sh PNR_DIR NAME:MODULE[:PARAMETER=VALUE,..] ..
+# NAME is the run of make pnr in PNR_DIR/NAME, MODULE its top in the routed netlist.
+set -uo pipefail
+pnr=$(readlink -f "${1:?place-and-route folder}")
+shift
+: "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow scripts}"
+root=$(readlink -f "$PWD")
+wall=${EQ_WALL_SECONDS:-2400}
+threads=${EQ_THREADS:-2}
+reset_cycles=${EQ_RESET_CYCLES:-0}
+libs=$FLOW_HOME/platforms/asap7/lib/NLDM
+cells="$libs/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz $libs/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
+  $libs/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz $libs/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+  $libs/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
+macros=""
+for macro in fakeram7_64x256 fakeram7_128x64 fakeram7_256x256 fakeram7_256x32 fakeram7_2048x39 \
+  fakeregfile_128x64; do
+  macros="$macros $libs/$macro.lib"
+done
+summary=$root/build/eq/summary.txt
+mkdir -p "$root/build/eq"
+status=0
+
+quoted_list() {
+  local out="" item
+  for item in "$@"; do out="$out${out:+, }'$item'"; done
+  echo "[$out]"
+}
+
+for unit in "$@"; do
+  IFS=: read -r name module parameters <<< "$unit"
+  rtl_module=${module%%__*}
+  work=$root/build/eq/$name${parameters:+_${parameters//[=,]/_}}
+  netlist=$pnr/$name/results/asap7/$name/base/6_final.v
+  rm -rf "$work"
+  mkdir -p "$work/in"
+
+  if [ ! -f "$netlist" ]; then
+    echo "$unit FAIL no routed netlist $netlist" | tee -a "$summary"
+    status=1
+    continue
+  fi
+
+  # Routed netlist without physical-only cells
+  perl -0pe 's/^\s*(TAPCELL|FILLER|DECAP)\w*\s+\S+\s*\([^;]*\);\n//mg' "$netlist" > "$work/in/net.v"
+
+  # RTL reference at the place-and-route sizes, the RAM macros as boxes
+  parameter_args=()
+  for parameter in ${parameters//,/ }; do
+    parameter_args+=(-G "$parameter")
+  done
+  macro_args=()
+  for lib in $macros; do
+    macro_args+=(--lib "$lib")
+  done
+  if ! gatesyn ref --top "$rtl_module" "${parameter_args[@]}" -D BNL_MACRO_RAMS -f rtl/build/pnr.f \
+    rtl/common/bnl_ram_sp_macro.sv rtl/common/bnl_ram_1r1w_macro.sv "${macro_args[@]}" \
+    --findings "$work/findings.txt" -o "$work/in/ref.v" > "$work/ref.log" 2>&1; then
+    echo "$unit FAIL reference not written, see $work/ref.log" | tee -a "$summary"
+    status=1
+    continue
+  fi
+
+  # Clocks and resets by port name
+  inputs=$(sed -n "/^module $rtl_module(/,/^endmodule/p" "$work/in/ref.v" |
+    sed -nE 's/^\s*input\s+(\[[^]]*\]\s*)?(\S+)\s*;.*/\2/p')
+  clocks=($(grep -E '^(clk|clk_\w+|\w+_clk)$' <<< "$inputs"))
+  resets=($(grep -E '^(rst|rst_\w+|\w+_rst)$' <<< "$inputs"))
+  if [ ${#clocks[@]} -eq 0 ]; then
+    echo "$unit FAIL no clock input found" | tee -a "$summary"
+    status=1
+    continue
+  fi
+  reset_map=""
+  for reset in "${resets[@]}"; do reset_map="$reset_map${reset_map:+, }$reset: 1"; done
+
+  # Job
+  {
+    echo "input_paths:"
+    echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+    echo "  - ['in/net.v', 'in/ref.v.boxes']"
+    echo "verilog_design1_top: '$rtl_module'"
+    echo "verilog_design2_top: '$module'"
+    echo "liberty_files: $(quoted_list $cells $macros)"
+    # Mode replace: every power-up of the netlist must act as some power-up of the RTL.
+    # Resets are then free inputs like any other. Mode reset fails on data outputs read
+    # from storage that no reset sets, such as a FIFO word while its valid is low.
+    echo "mode: replace"
+    if [ "$reset_cycles" -gt 0 ] && [ -n "$reset_map" ]; then
+      echo "reset: {$reset_map}"
+      echo "reset_cycles: $reset_cycles"
+      echo "settle_on: each_clock"
+    fi
+    echo "golden_x: free"
+    echo "coarse_cells: true"
+    echo "clock: $(quoted_list "${clocks[@]}")"
+    # Several clocks leave pulses on clocks and crossings unchecked.
+    [ ${#clocks[@]} -gt 1 ] && echo "control_rule: off"
+    echo "threads: $threads"
+    echo "budget_wall_s: $wall"
+    echo "report_json: report.json"
+    echo "log_file: eq.log"
+  } > "$work/job.yaml"
+
+  # Proof, with a guard in case the budget is not kept
+  start=$(date +%s)
+  (cd "$work" && timeout $((wall + 120)) eqcheck --config job.yaml > run.log 2>&1)
+  exit_code=$?
+  seconds=$(( $(date +%s) - start ))
+  verdict=$(grep -m1 'Verdict:' "$work/run.log" | sed 's/.*Verdict: //')
+  if [ $exit_code -eq 0 ]; then
+    result=PASS
+  else
+    result=FAIL
+    status=1
+    [ $exit_code -eq 124 ] && verdict="time-out after $seconds s"
+  fi
+  stamp="netlist $(sha256sum < "$work/in/net.v" | cut -c1-12) of $(date -u -r "$netlist" +%H:%M)"
+  echo "$unit $result exit $exit_code ${seconds} s, $stamp: ${verdict:-no verdict line}" | tee -a "$summary"
+done
+exit $status
