@@ -7,7 +7,7 @@ BUILDS := default pnr min max
 include tools/tools.mk
 
 .PHONY: ci lint test elab model formal formal-ci coverage mutants mutants-ci synth synth-pnr \
-  synth-check pnr clean
+  synth-check pnr eq clean
 
 # Units whose planted faults are all caught or waived. The management block
 # joins when a test catches its survivor.
@@ -86,6 +86,22 @@ PNR_UNITS ?= tsu:bnl_tsu sup:bnl_sup ingress:bnl_ingress port_lan:bnl_port__30a1
 pnr:
 	$(SYNTH_SCRIPT) pnr build/synth/units $(PNR_KEPT_MODULES)
 	$(PNR_SCRIPT) build/synth/units/bnl_top.v $(PNR_UNITS)
+
+# Each routed unit of make pnr against its RTL at the place-and-route sizes, as
+# NAME:MODULE[:PARAMETER=VALUE,..]. Both LAN ports share one netlist, which is
+# checked at the parameters of each. The hashed tables take the sizes that the
+# decision pipeline gives them in this build.
+EQ_PNR_DIR ?= build/pnr
+EQ_UNITS ?= tsu:bnl_tsu sup:bnl_sup ingress:bnl_ingress \
+  port_lan:bnl_port__30a1cd59:PortIndex=0 port_lan:bnl_port__30a1cd59:PortIndex=1 \
+  port_interlink:bnl_port__2878cced:PortIndex=2 editor:bnl_editor mgmt:bnl_mgmt \
+  drop_table:bnl_hash_table__52827def:Entries=1024,KeyW=72,PayloadW=1,WriteDelay=13 \
+  bufmgr:bnl_bufmgr fwd:bnl_fwd \
+  proxy_table:bnl_hash_table__723f9295:Entries=128,KeyW=48,PayloadW=16,WriteDelay=9 \
+  node_table:bnl_hash_table__224660da:Entries=256,KeyW=48,PayloadW=133,WriteDelay=13
+eq:
+	rm -f build/eq/summary.txt
+	$(EQ_SCRIPT) $(EQ_PNR_DIR) $(EQ_UNITS)
 
 # PROTOCOL MODELS (outside CI)
 model:
