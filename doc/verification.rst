@@ -465,8 +465,164 @@ The synthesized netlist runs ``top_smoke``, and started from unknown values
 it must leave reset with every control output known. A release also needs
 each routed block with no router DRC violation and no negative setup or hold
 slack at the slow and fast corners, and an equivalence proof of each routed
-netlist against its RTL. None of these has been run, and ``top_smoke`` is not
-yet written.
+netlist against its RTL. The equivalence proofs are described below. The
+netlist simulations have not been run, and ``top_smoke`` is not yet written.
+
+Equivalence of the routed units
+-------------------------------
+
+``make eq`` proves the final netlist of each unit that ``make pnr`` lays out
+(``results/asap7/NAME/base/6_final.v``) equal to the RTL of that unit. The
+reference is the unit's module elaborated at the place-and-route sizes
+(``rtl/build/pnr.f``, with ``BNL_MACRO_RAMS`` so that the large arrays map
+onto the RAM macros, as in synthesis). The RAM macros are black boxes on both
+sides and are compared at their pins. The final netlist holds no fill, tap or
+decap cells. Synthesis writes one module for both LAN ports, because the port
+index changes nothing in it, so that netlist is checked against the RTL at
+index 0 and again at index 1. The hashed tables are checked at the sizes that
+the decision pipeline gives them in this build.
+
+The proof is sequential and starts from power-up. Every power-up state of the
+netlist must act as some power-up state of the RTL, for every sequence of
+inputs, resets included. Registers need not pair one to one, because
+synthesis merges copies and removes registers that hold a constant. Note the
+limits of the claim:
+
+- The ports have two clocks, so their proofs run without the check for
+  pulses on clocks and resets, and the clock-domain crossings are not judged.
+  The crossing FIFOs are covered by the ``cdc_fifo_*`` stress tests in
+  simulation.
+- The single-clock units run with that check on, but it is only a guard and
+  is no clock-domain crossing sign-off.
+- The reference is read as word-level cells, so the form of its clock and
+  reset logic is not judged.
+- A proof that starts both designs from the unit's resets, rather than from
+  power-up, was tried on the LAN port. It reports a difference at
+  ``rx.word[1]``, an output read straight from crossing-FIFO storage that no
+  reset sets. The power-up proof passes on the same netlist, and it covers
+  every run that begins with a reset. We have not traced that witness
+  further.
+
+To show that the check can fail, a copy of the routed ``tsu`` netlist with one
+AND2 cell (``_2333_``) changed to an OR2 was run through the same script. It
+reported the designs not equivalent, with a difference at
+``time_bus.ref_time[140]``, and the script failed. That fault was a deliberate
+test bug in a temporary copy and is not kept. A run of ``bufmgr`` with a wall
+budget of 3 s ended with no answer and failed as well.
+
+Results of ``make eq`` (with ``EQ_PNR_DIR`` set to the folder of the layout
+runs) are listed below. Every unit of ``PNR_UNITS`` had a routed netlist and
+passed. Wall times are on a loaded shared machine with two solver threads.
+Cells are the standard cells of the final netlist, and the hash is the first
+12 digits of the netlist's SHA-256, because the layouts are not kept in the
+repository.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 36 12 14 8 8 8
+
+   * - Unit
+     - Module and parameters
+     - Cells, macros
+     - Netlist SHA-256
+     - Result
+     - Wall time
+     - Glitch check
+   * - ``tsu``
+     - ``bnl_tsu``
+     - 2,368, 0
+     - ``84b2f286b999``
+     - pass
+     - 2 s
+     - on
+   * - ``sup``
+     - ``bnl_sup``
+     - 2,528, 0
+     - ``483f512bfba4``
+     - pass
+     - 2 s
+     - on
+   * - ``ingress``
+     - ``bnl_ingress``
+     - 12,947, 0
+     - ``1a60e7caec84``
+     - pass
+     - 6 s
+     - on
+   * - ``port_lan``
+     - ``bnl_port__30a1cd59`` (PortIndex=0)
+     - 23,185, 0
+     - ``fcb433c0bf49``
+     - pass
+     - 32 s
+     - off
+   * - ``port_lan``
+     - ``bnl_port__30a1cd59`` (PortIndex=1)
+     - 23,185, 0
+     - ``fcb433c0bf49``
+     - pass
+     - 21 s
+     - off
+   * - ``port_interlink``
+     - ``bnl_port__2878cced`` (PortIndex=2)
+     - 23,177, 0
+     - ``d9c147ab5358``
+     - pass
+     - 41 s
+     - off
+   * - ``editor``
+     - ``bnl_editor``
+     - 31,802, 0
+     - ``c475610b5280``
+     - pass
+     - 13 s
+     - on
+   * - ``mgmt``
+     - ``bnl_mgmt``
+     - 39,059, 2
+     - ``8b30321035be``
+     - pass
+     - 14 s
+     - on
+   * - ``drop_table``
+     - ``bnl_hash_table__52827def`` (Entries=1024, KeyW=72, PayloadW=1, WriteDelay=13)
+     - 50,670, 8
+     - ``a9d647ee9e25``
+     - pass
+     - 23 s
+     - on
+   * - ``bufmgr``
+     - ``bnl_bufmgr``
+     - 77,201, 9
+     - ``e1afdce61eac``
+     - pass
+     - 35 s
+     - on
+   * - ``fwd``
+     - ``bnl_fwd``
+     - 79,668, 0
+     - ``041ded367e80``
+     - pass
+     - 57 s
+     - on
+   * - ``proxy_table``
+     - ``bnl_hash_table__723f9295`` (Entries=128, KeyW=48, PayloadW=16, WriteDelay=9)
+     - 84,727, 0
+     - ``5b6974ddd32c``
+     - pass
+     - 19 s
+     - on
+   * - ``node_table``
+     - ``bnl_hash_table__224660da`` (Entries=256, KeyW=48, PayloadW=133, WriteDelay=13)
+     - 97,934, 16
+     - ``2db3d9799d33``
+     - pass
+     - 29 s
+     - on
+
+Only a finished proof counts as a pass. A missing netlist, a refused job, a
+run over ``EQ_WALL_SECONDS`` (2400 s by default) or an undecided proof fails
+the target.
 
 Known issues
 ------------
@@ -516,9 +672,10 @@ The open issues of the regression are listed below.
   every read.
 - Supervision frames that the host sends take the highest class, like those
   the box builds, because the admission request cannot tell them apart.
-- The release flow has not been run: place and route, the routed equivalence
-  proofs, gate-level simulation of the netlist and timing at the slow and fast
-  corners. The full-size build has not been synthesized (``make synth``).
+- The release flow has not been run in full: place and route, gate-level
+  simulation of the netlist and timing at the slow and fast corners. The
+  routed equivalence proofs have passed for the layouts listed under
+  Equivalence of the routed units, which are not kept in the repository. The full-size build has not been synthesized (``make synth``).
   ``make synth-pnr`` meets 1,739 ps on the place-and-route build by the
   synthesis tool's estimate of the layout, with 2 ps to spare, in 485,217
   cells, which is above the 40,000 cells at which the flow must go unit by
