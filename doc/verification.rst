@@ -490,8 +490,10 @@ the decision pipeline gives them in this build.
 The proof is sequential and starts from power-up. Every power-up state of the
 netlist must act as some power-up state of the RTL, for every sequence of
 inputs, resets included. Registers need not pair one to one, because
-synthesis merges copies and removes registers that hold a constant. Note the
-limits of the claim:
+synthesis merges copies and removes registers that hold a constant. An
+unknown value in the RTL, such as a read past the end of an array, is not a
+don't-care, so the netlist must agree whatever it holds. Note the limits of
+the claim:
 
 - The ports have two clocks, so their proofs run without the check for
   pulses on clocks and resets, and the clock-domain crossings are not judged.
