@@ -504,11 +504,15 @@ the claim:
 - The reference is read as word-level cells, so the form of its clock and
   reset logic is not judged.
 - A proof that starts both designs from the unit's resets, rather than from
-  power-up, was tried on the LAN port. It reports a difference at
-  ``rx.word[1]``, an output read straight from crossing-FIFO storage that no
-  reset sets. The power-up proof passes on the same netlist, and it covers
-  every run that begins with a reset. We have not traced that witness
-  further.
+  power-up, was tried on the time-stamp, supervision, ingress, editor and
+  management units and on both port netlists. It passes on the time-stamp unit
+  and reports a difference on the others, and on the drop table it did not
+  finish in 15 minutes. In the supervision unit's witness, the outputs differ
+  only in the first cycle, before the reset has acted, at bits of a data
+  register with no reset (``u_tx.out_word``) that synthesis replaced by a
+  constant. The witnesses of the other units were not traced. The power-up
+  proof passes on the same netlists, and it covers every run that begins with
+  a reset.
 
 To show that the check can fail, a copy of the routed ``tsu`` netlist with one
 AND2 cell (``_2333_``) changed to an OR2 was run through the same script. It
