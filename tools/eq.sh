@@ -83,9 +83,9 @@ for unit in "$@"; do
     echo "verilog_design1_top: '$rtl_module'"
     echo "verilog_design2_top: '$module'"
     echo "liberty_files: $(quoted_list $cells $macros)"
-    # Mode replace: every power-up of the netlist must act as some power-up of the RTL.
-    # Resets are then free inputs like any other. Mode reset fails on data outputs read
-    # from storage that no reset sets, such as a FIFO word while its valid is low.
+    # Mode replace: every power-up of the netlist must act as some power-up of the RTL,
+    # and resets are free inputs like any other. Mode reset reports differences at data
+    # registers that no reset sets and that synthesis tied to a constant.
     echo "mode: replace"
     if [ "$reset_cycles" -gt 0 ] && [ -n "$reset_map" ]; then
       echo "reset: {$reset_map}"
