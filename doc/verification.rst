@@ -692,6 +692,11 @@ The open issues of the regression are listed below.
   so the paths between units are timed only by synthesis. Each unit's ports
   take 40% of the period on either side, as the pins of ``bnl_top`` do,
   which has not been checked against the units' real neighbours.
+- The routed equivalence proofs start from power-up. A proof from the units'
+  resets reports differences on most units. For the supervision unit they
+  come from a data register with no reset that synthesis tied to a constant,
+  and for the others they have not been traced (see Equivalence of the routed
+  units).
 - The decision pipeline (``bnl_decide``) has no layout of its own. It holds
   the three hashed tables, and the flow has no abstracts of them yet, so its
   own logic could only be laid out together with all three tables (about
