@@ -698,10 +698,13 @@ The open issues of the regression are listed below.
   and for the others they have not been traced (see Equivalence of the routed
   units).
 - The decision pipeline (``bnl_decide``) has no layout of its own. It holds
-  the three hashed tables, and the flow has no abstracts of them yet, so its
-  own logic could only be laid out together with all three tables (about
-  230,000 cells). Each table is laid out in a run of its own. The pipeline's
-  own logic therefore has no routed netlist and no equivalence proof.
+  the three hashed tables, each laid out in a run of its own, so its own
+  logic must take the tables as blocks. A trial with the abstracts of the
+  three table runs stopped in the power grid, where the tables' M7 wiring
+  blocks the parent's M6 straps. The tables have to be laid out again as
+  blocks, with fewer routing layers and power pins for the parent, before
+  the decision pipeline can be placed. Until then its own logic has no
+  routed netlist and no equivalence proof.
 - The management unit (``bnl_mgmt``) does not route clean. ``make pnr``
   leaves 406 spacing faults on M4, all at the signal-pin edge of one of the
   two ``fakeregfile_128x64`` macros that hold the counters. The macro's pins
