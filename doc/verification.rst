@@ -545,7 +545,7 @@ repository.
      - 2,368, 0
      - ``84b2f286b999``
      - pass
-     - 2 s
+     - 1 s
      - on
    * - ``sup``
      - ``bnl_sup``
@@ -559,77 +559,77 @@ repository.
      - 12,947, 0
      - ``1a60e7caec84``
      - pass
-     - 6 s
+     - 5 s
      - on
    * - ``port_lan``
      - ``bnl_port__30a1cd59`` (PortIndex=0)
      - 23,185, 0
      - ``fcb433c0bf49``
      - pass
-     - 32 s
+     - 9 s
      - off
    * - ``port_lan``
      - ``bnl_port__30a1cd59`` (PortIndex=1)
      - 23,185, 0
      - ``fcb433c0bf49``
      - pass
-     - 21 s
+     - 24 s
      - off
    * - ``port_interlink``
      - ``bnl_port__2878cced`` (PortIndex=2)
      - 23,177, 0
      - ``d9c147ab5358``
      - pass
-     - 41 s
+     - 25 s
      - off
    * - ``editor``
      - ``bnl_editor``
      - 31,802, 0
      - ``c475610b5280``
      - pass
-     - 13 s
+     - 10 s
      - on
    * - ``mgmt``
      - ``bnl_mgmt``
-     - 39,059, 2
-     - ``8b30321035be``
+     - 36,437, 2
+     - ``23343251ce4c``
      - pass
-     - 14 s
+     - 11 s
      - on
    * - ``drop_table``
      - ``bnl_hash_table__52827def`` (Entries=1024, KeyW=72, PayloadW=1, WriteDelay=13)
      - 50,670, 8
      - ``a9d647ee9e25``
      - pass
-     - 23 s
+     - 18 s
      - on
    * - ``bufmgr``
      - ``bnl_bufmgr``
      - 77,201, 9
      - ``e1afdce61eac``
      - pass
-     - 35 s
+     - 20 s
      - on
    * - ``fwd``
      - ``bnl_fwd``
      - 79,668, 0
      - ``041ded367e80``
      - pass
-     - 57 s
+     - 30 s
      - on
    * - ``proxy_table``
      - ``bnl_hash_table__723f9295`` (Entries=128, KeyW=48, PayloadW=16, WriteDelay=9)
      - 84,727, 0
      - ``5b6974ddd32c``
      - pass
-     - 19 s
+     - 10 s
      - on
    * - ``node_table``
      - ``bnl_hash_table__224660da`` (Entries=256, KeyW=48, PayloadW=133, WriteDelay=13)
      - 97,934, 16
      - ``2db3d9799d33``
      - pass
-     - 29 s
+     - 20 s
      - on
 
 Only a finished proof counts as a pass. A missing netlist, a refused job, a
