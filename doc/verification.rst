@@ -1074,8 +1074,172 @@ netlist against its RTL. ``make pnr`` lays out twelve units of the
 place-and-route build alone, and eleven pass. The management unit fails on
 router DRC, and the decision pipeline has no run of its own (see below).
 ``make synth-check`` finds no path from an input pin to an output pin of
-either netlist. The netlist simulation, the top-level layout and the proofs
-have not been run, and ``top_smoke`` is not yet written.
+either netlist. The netlist simulation and the top-level layout have not been
+run, and ``top_smoke`` is not yet written. The equivalence proofs of the
+routed units are described below.
+
+Equivalence of the routed units
+-------------------------------
+
+``make eq`` proves the final netlist of each unit that ``make pnr`` lays out
+(``results/asap7/NAME/base/6_final.v``) equal to the RTL of that unit. The
+reference is the unit's module elaborated at the place-and-route sizes
+(``rtl/build/pnr.f``, with ``BNL_MACRO_RAMS`` so that the large arrays map
+onto the RAM macros, as in synthesis). The RAM macros are black boxes on both
+sides and are compared at their pins. The final netlist holds no fill, tap or
+decap cells. Synthesis writes one module for both LAN ports, because the port
+index changes nothing in it, so that netlist is checked against the RTL at
+index 0 and again at index 1. The hashed tables are checked at the sizes that
+the decision pipeline gives them in this build.
+
+The proof is sequential and starts from power-up. Every power-up state of the
+netlist must act as some power-up state of the RTL, for every sequence of
+inputs, resets included. Registers need not pair one to one, because
+synthesis merges copies and removes registers that hold a constant. An
+unknown value in the RTL, such as a read past the end of an array, is not a
+don't-care, so the netlist must agree whatever it holds. Note the limits of
+the claim:
+
+- The ports have two clocks, so their proofs run without the check for
+  pulses on clocks and resets, and the clock-domain crossings are not judged.
+  The crossing FIFOs are covered by the ``cdc_fifo_*`` stress tests in
+  simulation.
+- The single-clock units run with that check on, but it is only a guard and
+  is no clock-domain crossing sign-off.
+- The reference is read as word-level cells, so the form of its clock and
+  reset logic is not judged.
+- A proof that starts both designs from the unit's resets, rather than from
+  power-up, was tried on the time-stamp, supervision, ingress, editor and
+  management units and on both port netlists. It passes on the time-stamp unit
+  and reports a difference on the others, and on the drop table it did not
+  finish in 15 minutes. In the supervision unit's witness, the outputs differ
+  only in the first cycle, before the reset has acted, at bits of a data
+  register with no reset (``u_tx.out_word``) that synthesis replaced by a
+  constant. The witnesses of the other units were not traced. The power-up
+  proof passes on the same netlists, and it covers every run that begins with
+  a reset.
+
+To show that the check can fail, a copy of the routed ``tsu`` netlist with one
+AND2 cell (``_2333_``) changed to an OR2 was run through the same script. It
+reported the designs not equivalent, with a difference at
+``time_bus.ref_time[140]``, and the script failed. That fault was a deliberate
+test bug in a temporary copy and is not kept. A run of ``bufmgr`` with a wall
+budget of 3 s ended with no answer and failed as well.
+
+Results of ``make eq`` (with ``EQ_PNR_DIR`` set to the folder of the layout
+runs) are listed below. Every unit of ``PNR_UNITS`` had a routed netlist and
+passed. The decision pipeline outside its three tables has no layout, so it
+has no proof. Wall times are on a loaded shared machine with two solver threads.
+Cells are the standard cells of the final netlist, and the hash is the first
+12 digits of the netlist's SHA-256, because the layouts are not kept in the
+repository.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 36 12 14 8 8 8
+
+   * - Unit
+     - Module and parameters
+     - Cells, macros
+     - Netlist SHA-256
+     - Result
+     - Wall time
+     - Glitch check
+   * - ``tsu``
+     - ``bnl_tsu``
+     - 2,368, 0
+     - ``84b2f286b999``
+     - pass
+     - 1 s
+     - on
+   * - ``sup``
+     - ``bnl_sup``
+     - 2,528, 0
+     - ``483f512bfba4``
+     - pass
+     - 2 s
+     - on
+   * - ``ingress``
+     - ``bnl_ingress``
+     - 12,947, 0
+     - ``1a60e7caec84``
+     - pass
+     - 5 s
+     - on
+   * - ``port_lan``
+     - ``bnl_port__30a1cd59`` (PortIndex=0)
+     - 23,185, 0
+     - ``fcb433c0bf49``
+     - pass
+     - 9 s
+     - off
+   * - ``port_lan``
+     - ``bnl_port__30a1cd59`` (PortIndex=1)
+     - 23,185, 0
+     - ``fcb433c0bf49``
+     - pass
+     - 24 s
+     - off
+   * - ``port_interlink``
+     - ``bnl_port__2878cced`` (PortIndex=2)
+     - 23,177, 0
+     - ``d9c147ab5358``
+     - pass
+     - 25 s
+     - off
+   * - ``editor``
+     - ``bnl_editor``
+     - 31,802, 0
+     - ``c475610b5280``
+     - pass
+     - 10 s
+     - on
+   * - ``mgmt``
+     - ``bnl_mgmt``
+     - 36,437, 2
+     - ``23343251ce4c``
+     - pass
+     - 11 s
+     - on
+   * - ``drop_table``
+     - ``bnl_hash_table__52827def`` (Entries=1024, KeyW=72, PayloadW=1, WriteDelay=13)
+     - 50,670, 8
+     - ``a9d647ee9e25``
+     - pass
+     - 18 s
+     - on
+   * - ``bufmgr``
+     - ``bnl_bufmgr``
+     - 77,201, 9
+     - ``e1afdce61eac``
+     - pass
+     - 20 s
+     - on
+   * - ``fwd``
+     - ``bnl_fwd``
+     - 79,668, 0
+     - ``041ded367e80``
+     - pass
+     - 30 s
+     - on
+   * - ``proxy_table``
+     - ``bnl_hash_table__723f9295`` (Entries=128, KeyW=48, PayloadW=16, WriteDelay=9)
+     - 84,727, 0
+     - ``5b6974ddd32c``
+     - pass
+     - 10 s
+     - on
+   * - ``node_table``
+     - ``bnl_hash_table__224660da`` (Entries=256, KeyW=48, PayloadW=133, WriteDelay=13)
+     - 97,934, 16
+     - ``2db3d9799d33``
+     - pass
+     - 20 s
+     - on
+
+Only a finished proof counts as a pass. A missing netlist, a refused job, a
+run over ``EQ_WALL_SECONDS`` (2400 s by default) or an undecided proof fails
+the target.
 
 Known issues
 ------------
@@ -1173,20 +1337,27 @@ The open issues of the regression are listed below.
   every read.
 - Supervision frames that the host sends take the highest class, like those
   the box builds, because the admission request cannot tell them apart.
-- The release flow is incomplete. The routed equivalence proofs and
-  gate-level simulation of the netlist have not been run. ``make pnr`` lays
+- The release flow is incomplete. Gate-level simulation of the netlist has
+  not been run, and the routed equivalence proofs cover the unit layouts
+  only, as listed under Equivalence of the routed units. ``make pnr`` lays
   out the units of the place-and-route build one at a time (results in
   ``README.rst``), but the whole block has not been assembled and laid out,
   so the paths between units are timed only by synthesis. Each unit's ports
   take 40% of the period on either side, as the pins of ``bnl_top`` do,
   which has not been checked against the units' real neighbours.
+- The routed equivalence proofs start from power-up. A proof from the units'
+  resets reports differences on most units. For the supervision unit they
+  come from a data register with no reset that synthesis tied to a constant,
+  and for the others they have not been traced (see Equivalence of the routed
+  units).
 - The decision pipeline (``bnl_decide``) has no layout of its own. It holds
   the three hashed tables, each laid out in a run of its own, so its own
   logic must take the tables as blocks. A trial with the abstracts of the
   three table runs stopped in the power grid, where the tables' M7 wiring
   blocks the parent's M6 straps. The tables have to be laid out again as
   blocks, with fewer routing layers and power pins for the parent, before
-  the decision pipeline can be placed.
+  the decision pipeline can be placed. Until then its own logic has no
+  routed netlist and no equivalence proof.
 - The management unit (``bnl_mgmt``) does not route clean. ``make pnr``
   leaves 406 spacing faults on M4, all at the signal-pin edge of one of the
   two ``fakeregfile_128x64`` macros that hold the counters. The macro's pins

@@ -26,3 +26,6 @@ GATE_SCRIPT := tools/gate.sh
 
 # make pnr
 PNR_SCRIPT := tools/pnr.sh
+
+# make eq
+EQ_SCRIPT := tools/eq.sh
