@@ -1,21 +1,24 @@
-# Bounded check from any table that holds each key once. The check runs to depth
-# 12, the deepest that finishes in minutes. The cover task runs to depth 24 and
-# first reaches a second write-back of one key at step 21, beyond the check.
+# No key twice among its candidate sets, with the set interlock, at the drop
+# table's timing (read to write 13 cycles) on 3-bit keys and two sets per bank.
+# The depth and its reason are given in the verification plan. The prove task is
+# run only on request.
 [tasks]
-bmc
-cover
+prove default
+cover default
 
 [options]
-bmc: mode bmc
-bmc: depth 12
+prove: mode prove
+prove: depth 1
 cover: mode cover
-cover: depth 24
+cover: depth 46
 
 [engines]
-smtbmc yices
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
-read_slang --top bnl_hash_table_formal bnl_pkg.sv bnl_secded_enc.sv bnl_secded_dec.sv bnl_ram_sp.sv bnl_h3_table_pkg.sv bnl_tables_pkg.sv bnl_hash_table.sv bnl_hash_table_formal.sv
+prove: read_slang --top bnl_hash_table_formal bnl_pkg.sv bnl_secded_enc.sv bnl_secded_dec.sv bnl_ram_sp.sv bnl_h3_table_pkg.sv bnl_tables_pkg.sv bnl_hash_table.sv bnl_table_interlock.sv bnl_hash_table_formal.sv
+cover: read_slang -D TABLE_COVER_SCENARIO --top bnl_hash_table_formal bnl_pkg.sv bnl_secded_enc.sv bnl_secded_dec.sv bnl_ram_sp.sv bnl_h3_table_pkg.sv bnl_tables_pkg.sv bnl_hash_table.sv bnl_table_interlock.sv bnl_hash_table_formal.sv
 prep -top bnl_hash_table_formal
 
 [files]
@@ -26,4 +29,5 @@ prep -top bnl_hash_table_formal
 ../../../rtl/tables/bnl_h3_table_pkg.sv
 ../../../rtl/tables/bnl_tables_pkg.sv
 ../../../rtl/tables/bnl_hash_table.sv
+../../../rtl/tables/bnl_table_interlock.sv
 bnl_hash_table_formal.sv
