@@ -1,33 +1,33 @@
 -- PRP duplicate discard between one source node and the box, over two LANs.
 --
--- Left out: more than one source node, the hashed banks (one set-associative
--- table stands for the four banks), LAN-internal repeats, link state and real
--- time. A frame lost in flight is lost when sent, and a dead link is a run of
--- such losses on one LAN. Aging removes an entry at any moment once no copy of
--- its frame is in flight, which stands for a forget time longer than the skew.
+-- Left out: more than one source node, the hashed banks (two sets of one way
+-- stand for the four banks), LAN-internal repeats, link state, real time, and
+-- losses on both LANs between two frames that both carry. A frame lost in
+-- flight is lost when sent, and a dead link is a run of such losses on one LAN.
+-- Aging removes an entry at any moment once no copy of its frame is in flight,
+-- which stands for a forget time longer than the skew.
 --
 -- Network limits, without which no rule can hold: every frame is carried by at
 -- least one LAN; the skew, lost frames included, stays below half the sequence
 -- space minus the window; the source sends only while every copy in flight and
 -- every entry is younger than IdCount frames (a forget time shorter than
 -- WrapCount wraps); a node restarts only after its entries have aged.
---
--- The state space does not fit the time limit on the shared machine, so run.sh
--- checks it breadth first to a stated depth (rumur --bound), not exhaustively.
 
 const
-  SeqCount: 16;           -- a 4-bit sequence number
-  HalfCount: 8;           -- half the sequence space
+  SeqCount: 8;            -- a 3-bit sequence number
+  HalfCount: 4;           -- half the sequence space
   WrapCount: 2;           -- wrap count kept modulo this
-  Window: 2;              -- in window when the distance is at most this
+  Window: 1;              -- in window when the distance is at most this
   ResyncCount: 2;         -- out-of-window frames that must agree
   ChanDepth: 1;           -- frames in flight per LAN; losses on the other LAN add skew
-  IdCount: 17;            -- frames a copy or entry may lag the source
+  IdCount: 9;             -- frames a copy or entry may lag the source
   NumSets: 2;
-  NumWays: 2;
+  NumWays: 1;
   MaxRestarts: 1;
+  NoLoss: 2;              -- no LAN has lost a frame since the last one both carried
   PlanResync: false;      -- true: every out-of-window frame resynchronizes
   RunNumbering: false;    -- true: every frame of an open run is numbered from it
+  BothLose: false;        -- true: both LANs may lose frames between two that both carry
 
 type
   seq_t: 0..SeqCount-1;
@@ -69,10 +69,10 @@ type
 var
   chan: array [lan_t] of chan_t;
   table: array [set_t] of array [way_t] of entry_t;
-  oldest: array [set_t] of way_t;
   node: node_t;
   src_seq: seq_t;
   restarts: 0..MaxRestarts;
+  losing: 0..NoLoss;      -- LAN that has lost frames since the last one both carried
   delivered: array [id_t] of 0..2;
   evicted: array [id_t] of boolean;
 
@@ -175,9 +175,6 @@ begin
         undefine table[s][w].id;
       endif;
     endfor;
-    if !table[s][0].valid & !table[s][1].valid then
-      oldest[s] := 0;
-    endif;
   endfor;
   for l: lan_t do
     if node.agree[l] = 0 then
@@ -201,10 +198,15 @@ begin
 end;
 
 -- DROP TABLE
+-- The ways of a set are kept oldest first, with the free ways last.
 procedure remove_way(s: set_t; w: way_t);
 begin
-  table[s][w].valid := false;
-  oldest[s] := 1 - w;
+  for i: way_t do
+    if i >= w & i + 1 < NumWays then
+      table[s][i] := table[s][i + 1];
+    endif;
+  endfor;
+  table[s][NumWays - 1].valid := false;
 end;
 
 procedure insert(wr: wrap_t; sq: seq_t; l: lan_t; id: id_t);
@@ -212,24 +214,21 @@ var s: set_t;
     w: way_t;
 begin
   s := hash(wr, sq);
-  if !table[s][0].valid then
-    w := 0;
-  elsif !table[s][1].valid then
-    w := 1;
-  else
-    w := oldest[s];
-    evicted[table[s][w].id] := true;
+  if table[s][NumWays - 1].valid then
+    evicted[table[s][0].id] := true;
+    remove_way(s, 0);
   endif;
+  w := NumWays - 1;
+  for i: way_t do
+    if !table[s][NumWays - 1 - i].valid then
+      w := NumWays - 1 - i;
+    endif;
+  endfor;
   table[s][w].valid := true;
   table[s][w].wrap := wr;
   table[s][w].seq := sq;
   table[s][w].lan := l;
   table[s][w].id := id;
-  if table[s][1 - w].valid then
-    oldest[s] := 1 - w;
-  else
-    oldest[s] := w;
-  endif;
 end;
 
 -- BOX RECEIVE
@@ -366,14 +365,24 @@ begin
   evicted[0] := false;
 end;
 
+-- Losses fall on one LAN at a time: between two frames carried by both LANs,
+-- only one LAN loses frames.
 ruleset on_a: boolean; on_b: boolean do
   rule "source sends"
     (!on_a | chan[0].count < ChanDepth) &
     (!on_b | chan[1].count < ChanDepth) &
-    id_free() & skew_allows(src_seq) & (on_a | on_b)
+    id_free() & skew_allows(src_seq) & (on_a | on_b) &
+    (on_a & on_b | BothLose | losing = NoLoss | losing = (on_a ? 1 : 0))
   ==>
   begin
     age_ids();
+    if on_a & on_b then
+      losing := NoLoss;
+    elsif on_a then
+      losing := 1;
+    else
+      losing := 0;
+    endif;
     if on_a then
       push(0, src_seq, 0);
     endif;
@@ -427,7 +436,6 @@ begin
     for w: way_t do
       table[s][w].valid := false;
     endfor;
-    oldest[s] := 0;
   endfor;
   node.valid := false;
   undefine node.highest;
@@ -437,6 +445,7 @@ begin
   endfor;
   src_seq := 0;
   restarts := 0;
+  losing := NoLoss;
   for id: id_t do
     delivered[id] := 0;
     evicted[id] := false;

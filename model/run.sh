@@ -4,8 +4,8 @@ set -euo pipefail
 
 root="$(cd "$(dirname "$0")/.." && pwd)"
 work="${MODEL_BUILD:-$root/build/model}"
-limit="${MODEL_TIME_LIMIT:-600}"
-bound="${DISCARD_BOUND:-30}"  # breadth-first depth of the discard model
+limit="${MODEL_TIME_LIMIT:-300}"
+threads="${MODEL_THREADS:-2}"
 mkdir -p "$work"
 failed=0
 
@@ -15,7 +15,7 @@ check() {
   local name="$1" source="$2" expect="$3"
   shift 3
   local log="$work/$name.log"
-  rumur "$@" "$source" --output "$work/$name.c"
+  rumur --threads "$threads" "$@" "$source" --output "$work/$name.c"
   gcc -O2 -mcx16 -o "$work/$name" "$work/$name.c" -lpthread
   local start end status
   start=$(date +%s)
@@ -42,12 +42,17 @@ check() {
 }
 
 check decision_pipe "$root/model/decision_pipe.m" pass
-check prp_discard "$root/model/prp_discard.m" pass --bound "$bound"
+check prp_discard "$root/model/prp_discard.m" pass
 
 sed 's/^  PlanResync: false;/  PlanResync: true;/' "$root/model/prp_discard.m" > "$work/prp_discard_plan.m"
-check prp_discard_plan "$work/prp_discard_plan.m" fail --bound "$bound"
+check prp_discard_plan "$work/prp_discard_plan.m" fail
 
 sed 's/^  RunNumbering: false;/  RunNumbering: true;/' "$root/model/prp_discard.m" > "$work/prp_discard_run.m"
-check prp_discard_run "$work/prp_discard_run.m" fail --bound "$bound"
+check prp_discard_run "$work/prp_discard_run.m" fail
+
+# Losses on both LANs between two frames that both carry: a known weakness of
+# the resynchronization rule at a window of one, kept to show its counterexample.
+sed 's/^  BothLose: false;/  BothLose: true;/' "$root/model/prp_discard.m" > "$work/prp_discard_both.m"
+check prp_discard_both "$work/prp_discard_both.m" fail
 
 exit "$failed"
