@@ -40,16 +40,31 @@ mutants-ci:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --units $(MUTANT_UNITS_CI)
 
 # FORMAL
-# Every proof job. CI runs the jobs that finish in minutes: both buffer-manager
-# jobs and the bounded check of the hashed table.
-formal:
-	set -e; for job in $$(find dv -name '*.sby' | sort); do \
-	  (cd $$(dirname $$job) && sby -f $$(basename $$job)); done
+# Every proof job runs its default tasks under a wall-clock limit. A job passes
+# only when the proof tool exits with 0 and every task reports PASS, so a
+# failed, undecided or unfinished proof fails the target.
+FORMAL_JOBS := $(sort $(shell find dv -name '*.sby'))
+FORMAL_TIME_LIMIT ?= 300
+FORMAL_PROCESSES ?= 2
 
-formal-ci:
-	set -e; for job in $$(find dv/formal -name '*.sby' | sort); do \
-	  (cd $$(dirname $$job) && sby -f $$(basename $$job)); done
-	cd dv/tables/formal && sby -f bnl_hash_table.sby bmc
+formal:
+	@mkdir -p build/formal; failed=0; \
+	for job in $(FORMAL_JOBS); do \
+	  dir=$$(dirname $$job); name=$$(basename $$job .sby); log=build/formal/$$name.log; \
+	  start=$$SECONDS; \
+	  (cd $$dir && timeout -k 10 $(FORMAL_TIME_LIMIT) sby -j $(FORMAL_PROCESSES) -f $$name.sby) > $$log 2>&1; \
+	  status=$$?; result=pass; \
+	  [ $$status -eq 0 ] || result=fail; \
+	  for task in $$(cd $$dir && sby --dumpdefaults $$name.sby); do \
+	    grep -q '^PASS' $$dir/$${name}_$$task/status 2>/dev/null || result=fail; \
+	  done; \
+	  [ $$status -ne 124 ] || result="time-out after $(FORMAL_TIME_LIMIT) s"; \
+	  echo "$$job: $$result (exit $$status, $$((SECONDS - start)) s)"; \
+	  if [ "$$result" != pass ]; then failed=1; grep -E 'summary|DONE' $$log | tail -n 20; fi; \
+	done; \
+	exit $$failed
+
+formal-ci: formal
 
 # LINE, BRANCH AND COVER-POINT COVERAGE (outside CI, the top-level build is long)
 coverage:
