@@ -394,33 +394,46 @@ merged data, and the report names it.
 Formal
 ------
 
-Formal proofs run in SymbiYosys (``make formal``) at small sizes. The
-property in each harness is also checked in simulation by the bound
-checkers.
+Formal proofs run in SymbiYosys at small sizes. ``make formal`` runs the
+default tasks of every job with two processes, each job under a wall-clock
+limit of 300 s (``FORMAL_TIME_LIMIT``). A job passes only when the tool exits
+with 0 and every task reports PASS, so a failed, undecided or timed-out task
+fails the target. ``make formal`` is part of CI (``formal-ci`` is the same
+target). Every proved property is also a concurrent assertion of a bound
+checker, which runs in the simulation tests.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 66
+   :widths: 30 52 18
 
    * - Job
-     - Property and depth
+     - Property and proof
+     - Wall time
    * - ``dv/tables/formal/bnl_hash_table.sby``
-     - No key is held twice among its candidate places, starting from any
-       table of error-free code words that holds each key once, with no write
-       under way. Bounded model check to depth 24, with a cover task of the
-       same depth.
+     - No key is held twice among its candidate places, with the set
+       interlock, at the drop table's timing, on 3-bit keys and two sets per
+       bank. Unbounded, by induction over one cycle with helper invariants.
+       The cover task reaches a key written back twice and a key inserted,
+       removed and inserted again.
+     - 188 s
    * - ``dv/formal/bnl_bufmgr_audit.sby``
      - The leak audit beside allocation and release on 4 cells (1 KiB):
        free plus allocated cells equal the total, no free cell is held, and
        neither a release nor an audit reclaim frees an uncommitted or live
        cell. Bounded at 20 cycles, which includes the first reclaim of an
        orphan (cover step 19).
+     - 41 s
    * - ``dv/formal/bnl_bufmgr_cells.sby``
      - The same cell properties on 32 cells (8 KiB) with allocation, owed
        masks, release, recoveries and the audit. Bounded at 12 cycles, which
        covers pops, drops, commits, clears and recoveries, but not a release
        (the first ends at step 15), so releases and the audit rest on the
        4-cell job.
+     - 50 s
+
+The wall times are those of one ``make formal`` run, 279 s in all, on a
+shared machine whose load average stayed near 50 on eight cores, so a run on
+two free cores should take less.
 
 Each buffer-manager job also has a ``prove`` task by property-directed
 reachability, which is run only on request and has no recorded result. No
@@ -428,19 +441,119 @@ job yet proves that a handle is released once after its last owed bit
 clears, or that the crossing FIFOs lose, duplicate and reorder nothing. The
 crossing FIFOs are covered by the ``cdc_fifo_*`` stress tests instead.
 
+Hashed table
+~~~~~~~~~~~~
+
+The harness (``dv/tables/formal/bnl_hash_table_formal.sv``) issues
+operations to the engine through ``bnl_table_interlock`` in slots every
+other cycle, as the decision pipeline does. The waiting token, the other tables'
+interlocks, the scrubber's requests and the write-back action are free
+inputs, so any mix of lookups, indexed operations and scrubs is checked. The
+engine runs at the drop table's timing, 13 cycles from read to write with an
+interlock window of six slots, which is the longest of the three tables. A
+lookup writes back only its own key. An indexed write may write any key that
+the table does not hold in another of that key's candidate places, because
+software that writes such a key makes the duplicate itself. The proof starts
+in reset from any table of error-free code words that holds each key once.
+
+The sizes are cut to 3-bit keys and two sets in each bank, with a harness
+hash in place of the H3 matrices, so keys meet in every bank. Stamps, the
+current time and the forget time stay below four ticks, which still expires
+entries and wraps ages. Left out are ECC errors and injection, the clear,
+and the ten cycles between slot issue and the drop table's read. The window
+counts slots, so that offset does not change which operations overlap.
+
+The property holds in every reachable state, by induction over one cycle
+(``prove`` task, bitwuzla). The helper invariants tie every operation in
+flight, by its age, to the engine's stage registers, to its entry in the
+interlock window and to the table words it read:
+
+- no two operations less than 13 cycles apart share a set of a bank that
+  both use, and every write lands in a set that its operation read;
+- every stage holds the words of the sets its operation read, as the RAM
+  still holds them, with no error flagged;
+- from target selection on, a lookup's target way is the only place among
+  its candidate sets that can hold its key;
+- the RAM words stay error-free, and the pending write leaves no key twice.
+
+With the interlock window cut by one slot (``-G Window=5``), the induction
+fails at the overlap invariant, so the proof rests on the window. The
+``cover`` task narrows the inputs to lookups of one key through an empty
+table with live entries. A search of every step first reached a set read
+again in the first slot after the previous write at step 17, a key written
+back twice at step 30, and a key inserted, removed and inserted again at step
+44. The flags stay set, so the task searches steps 44 and 45 only and finds
+all four there.
+
+The checker ``bnl_hash_table_checker`` holds the proved properties that the
+engine's ports show: ``a_unique_key`` (a lookup matches at most one way of
+its candidate sets), ``a_interlock`` (a write lands on no set that a younger
+read has taken) and ``a_read_not_on_write``. It is bound into every table
+engine in the ``tables_decide_*`` tests. The harness proves these three in
+the same form, beside the stronger statement on the RAM contents.
+
 Protocol models
 ---------------
 
-Two Murphi models, described with their limits and results in
-``model/README.rst``, are run with ``make model`` outside CI. The discard
-model checks the duplicate-discard protocol over two LANs with loss, skew,
-eviction, wraparound and one node restart. It is explored breadth first to a
-bound of 30 rule firings and did not finish within its time limit, so it is
-not a pass. Its two variants with the plan's resynchronization rule and with
-run numbering each give the expected counterexample. The decision pipeline
-model steps the pipeline cycle by cycle with its tables, interlock and the
-admission-before-write-back order, and finished without error. Each
-counterexample of the models became a directed ``tables_decide_*`` test.
+Two Murphi models, described with their limits in ``model/README.rst``, are
+run with ``make model`` outside CI, each verifier on two threads under a
+limit of 300 s. The discard model checks the duplicate-discard protocol over
+two LANs with loss, skew, eviction, wraparound and one node restart, and the
+decision pipeline model steps the pipeline cycle by cycle with its tables,
+interlock and the admission-before-write-back order. Both are explored
+exhaustively.
+
+To finish within the limit, the discard model was cut to a 3-bit sequence
+number with a window of 1, a drop table of two sets of one way, and losses on
+one LAN at a time. Between two frames that both LANs carry, only one LAN
+loses frames. This is safe for the rules it checks because the box treats
+the two LANs alike, so each run of losses on one LAN is checked with either
+LAN losing, and a LAN's losses still build up skew against the other. The
+smaller space keeps the cases that matter: a late copy at a distance of 2 is
+out of window, a run can cross half the space, and every insert into a full
+set evicts. What it leaves out is losses on both LANs within one such
+stretch. That case is kept as a variant, ``BothLose``, which gives a
+counterexample (see Known issues).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 20 20
+
+   * - Model (``make model``)
+     - Result
+     - States
+     - Time
+   * - ``decision_pipe``
+     - no error, complete
+     - 2,450,756
+     - 264 s
+   * - ``prp_discard``
+     - no error, complete
+     - 112,568
+     - 14 s
+   * - ``prp_discard``, ``PlanResync``
+     - counterexample, as expected
+     - 629
+     - under 1 s
+   * - ``prp_discard``, ``RunNumbering``
+     - counterexample, as expected
+     - 10,373
+     - 1 s
+   * - ``prp_discard``, ``BothLose``
+     - counterexample (known issue)
+     - 53,405
+     - 5 s
+
+The figures are from one ``make model`` run with the verifiers on two
+threads, on a shared machine whose load average stayed near 55 on eight
+cores. Under that load the decision pipeline model comes close to its limit.
+
+The ``PlanResync`` and ``RunNumbering`` variants give their counterexamples
+at the cut size too, and are repeated by the directed tests
+``tables_decide_late_copy`` and ``tables_decide_stray_copy``. The single
+shared run that the model first found wanting is repeated by
+``tables_decide_both_out``. The ``BothLose`` counterexample has no directed
+test yet.
 
 Mutants
 -------
@@ -479,18 +592,20 @@ The open issues of the regression are listed below.
   fills it, and the register block has no testbench of its own. Until a test
   catches it, the register block's share of the planted faults stays out of
   CI (``MUTANT_UNITS_CI`` in the Makefile).
-- The protocol model of the discard rules (``model/prp_discard.m``) is not
-  checked. Breadth first it explored 3.94 million states without an error but
-  did not finish its depth bound of 30 rule firings within the five-minute
-  limit, and bounds of 24 and 26 do not finish either, so ``make model``
-  reports it as a time-out. The model still has to be cut down further. Its
-  two variants with the plan's rules give their counterexamples within
-  seconds, and the decision pipeline model finishes with no error in
-  2,450,756 states (``make model``).
-- The bounded check of unique keys in the hashed table runs to depth 12. The
-  shortest run that writes one key back twice needs 21 cycles, so the check
-  does not yet reach that case. Neither buffer-manager proof is unbounded:
-  ``abc pdr`` on the audit job did not decide within 45 minutes.
+- The discard rules let a copy through twice when both LANs lose alternate
+  frames after a node restart and the window is 1 (``prp_discard`` variant
+  ``BothLose``, ``make model``). No run ever agrees, and when a frame comes
+  within the window behind the highest and ends both runs, the late copy of
+  a frame that a run numbered gets another wrap count. In another search
+  order the same variant ends with a copy discarded although its frame was
+  never delivered. ``SEQ_WINDOW`` may be set to 1, so the specification's
+  limits do not exclude it. It has not been reproduced in RTL simulation and
+  has no directed test yet. The discard model itself holds only with losses
+  on one LAN at a time.
+- The hashed-table proof leaves out ECC errors, the clear, and indexed
+  writes of a key that the table holds elsewhere. Neither buffer-manager
+  proof is unbounded: ``abc pdr`` on the audit job did not decide within 45
+  minutes.
 - Coverage is not in CI. Building the top-level testbench with coverage takes
   about 35 minutes, which does not fit the CI budget. Interim figures from
   ``make coverage`` on trees a few hours older than this one were 95.3 % of
