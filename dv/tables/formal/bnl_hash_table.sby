@@ -1,7 +1,8 @@
-# No key twice among its candidate sets, with the set interlock, at the drop
-# table's timing (read to write 13 cycles) on 3-bit keys and two sets per bank.
-# The depth and its reason are given in the verification plan. The prove task is
-# run only on request.
+# Unique keys in the hashed table with the set interlock, at the drop table's
+# timing (13 cycles from read to write) on 3-bit keys and two sets per bank. The
+# prove task is an induction over one cycle. The cover task searches only steps
+# 44 and 45, because each cover flag stays set and the last is first reached at
+# step 44.
 [tasks]
 prove default
 cover default
@@ -11,6 +12,7 @@ prove: mode prove
 prove: depth 1
 cover: mode cover
 cover: depth 46
+cover: skip 44
 
 [engines]
 prove: smtbmc bitwuzla

@@ -76,11 +76,17 @@ module bnl_hash_table_formal
   end
 
 `ifdef TABLE_COVER_SCENARIO
-  // The cover task takes lookups of one key through an empty table, which keeps
-  // the witness search short. A witness here is also one of the full harness.
+  // The cover task takes lookups of one key through an empty table, with live
+  // entries only, which keeps the witness search short. A witness here is
+  // also one of the full harness.
   always_comb begin
-    assume (!scrub_enable && others_clear);
-    if (first_cycle) assume (dut.set_written == '0);
+    assume (!scrub_enable && others_clear && now_ticks == '0 && stamp_ticks == '0);
+    assume (forget_ticks == '1 && wb_data == '0 && index_key == '0);
+    if (first_cycle) begin
+      assume (dut.set_written == '0);
+    end else begin
+      assume (!rst);
+    end
     if (cand_use) assume (cand_lookup && cand_key == '0);
   end
 `endif
@@ -620,7 +626,13 @@ module bnl_hash_table_formal
   end
 
   // A set read again in the first slot after the write-back of its last reader.
-  assign same_set_next = age_valid[0] && age_valid[WriteDelay+1] && shares_set(0, WriteDelay + 1);
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      same_set_next <= 1'b0;
+    end else if (age_valid[0] && age_valid[WriteDelay+1] && shares_set(0, WriteDelay + 1)) begin
+      same_set_next <= 1'b1;
+    end
+  end
 
   always_comb begin
     if (checking) begin
