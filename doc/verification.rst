@@ -31,7 +31,10 @@ Verilator 5.052 (for coverage). It uses no UVM and no constrained
    * - XGMII driver and monitor, one each per port
      - The driver sends frames with lane-0 or lane-4 starts and gaps down to
        the minimum, and injects skew between the LANs, frame loss, byte
-       corruption, link faults and link drops in mid-frame. The monitor
+       corruption, link faults and link drops in mid-frame. A frame lost on
+       the wire, or due while the link is down, still takes its time there
+       as idle or fault columns, so the other LAN keeps its skew. A dropped
+       link returns in mid-stream after 136 fault-free columns. The monitor
        checks preamble, gap and FCS of every transmitted frame and records
        the start edge of PTP frames.
    * - AXI4-Lite master
@@ -82,11 +85,17 @@ Their tests are listed in ``dv/tables``, ``dv/bufmgr``, ``dv/mac`` and
      - Every single and double bit flip of the SECDED codec at several data
        widths.
    * - ``tables_engine_random``, ``tables_engine_full_sets``,
-       ``tables_engine_ecc``, ``tables_engine_same_key``
+       ``tables_engine_ecc``, ``tables_engine_same_key``,
+       ``tables_engine_same_set``
      - The hashed-table engine against a model of its four banks: random
        lookups, inserts and removals, full candidate sets with replacement of
        the oldest, injected single and double-bit errors with scrubbing, and
-       operations on one key in consecutive slots.
+       operations on one key in consecutive slots. Operations issue as soon
+       as the interlock with the write-back bypass allows, and each result is
+       predicted from the model with every older write-back applied. In
+       ``tables_engine_same_set`` every operation uses one key, with 10% of
+       the write-backs injecting a flip, and at least 1,000 operations must
+       take an older write through the bypass.
    * - ``tables_decide_random``, ``tables_decide_back_to_back``,
        ``tables_decide_congestion``, ``tables_decide_one_node``
      - The decision pipeline with all three tables against a behavioural
@@ -107,7 +116,7 @@ Their tests are listed in ``dv/tables``, ``dv/bufmgr``, ``dv/mac`` and
        and double-bit errors in the tables.
    * - ``tables_decide_rate_many_nodes``, ``tables_decide_rate_one_node``
      - The record rate with 64 nodes and with one node, which must reach at
-       least 25 and 7 records per 100 cycles.
+       least 39 and 12 records per 100 cycles.
    * - ``tables_decide_reset_lan``, ``tables_decide_reset_proxy``
      - A core reset in mid-traffic, with LAN records alone and with
        interlink and host records among them.
@@ -129,6 +138,13 @@ Their tests are listed in ``dv/tables``, ``dv/bufmgr``, ``dv/mac`` and
    * - ``tables_decide_write_after_search``
      - A supervision write into a free way as soon as a management search
        is answered. The searched entry must not change.
+   * - ``tables_decide_interlock_window``
+     - Both copies of 400 frames of one node, back to back, with scrubbing
+       off. Each record waits on the node entry that the record before it
+       writes, and nothing else changes its inputs while that write leaves
+       the interlock window. Every record must be taken within 20 cycles of
+       being offered, at least 11 records per 100 cycles, and the outcomes
+       must match the model.
    * - ``bufmgr_random``, ``bufmgr_backpressure``, ``bufmgr_dual_lan_release``
      - The buffer manager with models of its sources, the decision pipeline,
        the queues and the editor: random traffic with oversize frames,
@@ -209,13 +225,28 @@ The top-level tests are listed in ``dv/top/tests.list``.
    * - ``top_skew``
      - Skew with either LAN leading, copies that end in consecutive core
        cycles, and a lossy LAN.
-   * - ``top_skew_line_rate``, ``top_skew_random``
+   * - ``top_skew_line_rate``, ``top_skew_random``, ``top_skew_full``
      - Both LANs at line rate with 4,000 frames of skew (64-byte frames),
-       and 64 to 1,522-byte frames with a skew of 300. No frame lost, no
-       duplicate and no drop-table eviction allowed.
+       64 to 1,522-byte frames with a skew of 300, and 12,000 frames of 64 to
+       1,522 bytes with 4,000 frames of skew. No frame lost, no duplicate and
+       no drop-table eviction allowed.
    * - ``top_lan_b_dead``
      - LAN B failing under traffic with remote fault sent back, then
        returning, with every returning copy discarded.
+   * - ``top_lan_b_fail_live``, ``top_lan_a_fail_live``
+     - Both LANs at line rate with the same random 64 to 1,522-byte frames,
+       LAN A 20 frames ahead, interlink frames at about half its line rate,
+       and 40 host frames of 1,500 bytes queued for both LANs just before the
+       drop. One LAN's link drops in mid-frame, stays down for 3,000 frames
+       and returns in mid-stream, 5,500 frames in all. Every unique frame
+       must reach the interlink once, or twice only for a counted eviction.
+       The cut frame must be counted in ``MIB_RX_TRUNCATED`` alone and never
+       forwarded. Each frame that the failed LAN did not send must be counted
+       as flushed, refused or stomped (a frame cut on the wire may be counted
+       both flushed and stomped), some must have been flushed, and the
+       allocated cells, read in ``FREE_CELLS``, must return to their idle
+       level. The link change must show in ``LAN_STATUS`` and
+       ``IRQ_LINK_CHANGE``, and remote fault must be sent back.
    * - ``top_no_trailer``
      - Frames without a valid trailer, size mismatches and wrong-LAN frames.
    * - ``top_seq_wrap``, ``top_seq_restart``, ``top_late_copy``
@@ -233,6 +264,19 @@ The top-level tests are listed in ``dv/top/tests.list``.
        and 1,520 to 1,529-byte frames with and without a valid trailer.
    * - ``top_host``
      - Host frames both ways.
+   * - ``top_worst_rate``, ``top_worst_rate_shared``
+     - The decision pipeline's worst same-set load: one DAN's 64-byte frames
+       at line rate on both LANs, three frames apart, one SAN's 64-byte frames
+       at line rate on the interlink, and the host sending 64-byte frames
+       with no gaps, for 15,000 frames per port. The LAN clocks differ by
+       70 ppm, so the two LANs' copies pass through a whole frame period
+       against each other. Scrubbing is on, and the node table is searched
+       for the DAN and drop entries read through the registers throughout.
+       In the shared form the host sends as the interlink's SAN, so one proxy
+       entry takes both streams. No DAN frame may be lost or duplicated and no
+       ingress overflow counted. The LANs are oversubscribed, so each frame
+       missing there must be an admission refusal. Every counter must match
+       the model, and the record rate is printed.
    * - ``top_line_rate``, ``top_latency``
      - Back-to-back minimum frames on all three ports, and the unloaded
        LAN-to-interlink latency of a 64-byte frame against 96 port cycles,
@@ -303,8 +347,8 @@ The top-level tests are listed in ``dv/top/tests.list``.
      - A bus reset before any frame has gone to the host. The frames that
        follow must all reach the host, with ``HOST_OUT_ABORTED`` at 0.
 
-Two longer runs are kept in ``dv/top/tests_long.list``. ``make test`` does
-not read that file, so they are not part of CI and are run by hand.
+One longer run is kept in ``dv/top/tests_long.list``. ``make test`` does
+not read that file, and ``make test-long`` runs it outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -312,11 +356,12 @@ not read that file, so they are not part of CI and are run by hand.
 
    * - Test
      - Checks
-   * - ``top_skew_full``
-     - ``top_skew_line_rate`` with 12,000 frames of 64 to 1,522 bytes and
-       4,000 frames of skew.
    * - ``top_seq_wrap_twice``
-     - ``top_seq_wrap`` with 140,000 frames, so the sequence wraps twice.
+     - ``top_seq_wrap`` with 140,000 frames from 65,000, so the sequence
+       wraps three times. About 7,000 LAN B copies are lost, and each leaves
+       its LAN A entry for the 400 ms forget time, so the drop table fills and
+       evictions are allowed up to the number of losses. Every extra delivery
+       must still be counted as an eviction.
 
 These top-level tests are planned and not yet written:
 
@@ -333,8 +378,9 @@ These top-level tests are planned and not yet written:
 Results
 -------
 
-These figures come from the logs of ``make test`` at commit f257f3a. They
-shift a little as the RTL changes.
+These figures come from the logs of ``make test`` at commit f257f3a, and
+those of the last five rows from ``make test`` and ``make test-long`` at
+commit ed222e5. They shift a little as the RTL changes.
 
 .. list-table::
    :header-rows: 1
@@ -354,6 +400,27 @@ shift a little as the RTL changes.
    * - ``top_supervision_tshark``
      - The dissector checked 486 frames, 36 of them supervision frames, with
        no error and no LAN frame left undecoded.
+   * - ``top_worst_rate``
+     - 68,733 records in 579,688 core cycles, 11.86 per 100 cycles, of which
+       5.18 are the DAN's and 4.09 the host's. The two LANs' copies ended in
+       the same core cycle at times. No ingress overflow, no DAN frame lost
+       or duplicated, and all 48,952 frames missing on the LANs refused by
+       admission.
+   * - ``top_worst_rate_shared``
+     - 11.86 records per 100 core cycles, one proxy entry taking 38,728
+       interlink and host records (one per 15 cycles), with the same
+       outcome.
+   * - ``top_lan_b_fail_live``
+     - 5,500 frames, 3,001 of them lost on LAN B while it was down (the cut
+       one included). None lost or duplicated at the interlink and no
+       eviction. LAN B flushed 28 frames, refused 1,638 and stomped one.
+   * - ``top_lan_a_fail_live``
+     - 5,500 frames, 3,001 of them lost on LAN A. None lost or duplicated at
+       the interlink and no eviction. LAN A flushed 31 frames, refused 1,640
+       and stomped one.
+   * - ``top_seq_wrap_twice``
+     - 140,000 frames with 6,924 LAN B copies lost, 5 evictions, no unique
+       frame lost and no extra delivery.
 
 The latency, PTP, rate and gap figures are given with the budgets in the
 architecture note.
@@ -612,17 +679,19 @@ The open issues of the regression are listed below.
   RTL lines and 94.1 % of branches over all tests, with the register block
   below the 90 % target (81.0 % of lines, 80.5 % of branches). They have not
   been measured on this tree.
-- ``top_seq_wrap_twice`` (in ``dv/top/tests_long.list``, not in
-  ``make test``) fails. Its stimulus offers the interlink about 105 % of its
-  line rate, so admission refuses frames in the lowest class and the test
-  counts those refusals as losses. The stimulus must be brought under the
-  interlink rate, or the test must expect the admission drops.
-- The decision pipeline takes a record every 3.3 cycles with 64 active nodes
-  and every 14 cycles from a single node (``tables_decide_rate_*``), against
-  the one every two cycles the architecture planned. The set interlock
-  compares all four banks and has no bypass. Both rates are above what three
+- The decision pipeline takes a record every 2.52 cycles with 64 active
+  nodes and every 8.08 cycles from a single node (``tables_decide_rate_*``),
+  against the one every two cycles the architecture planned. The write-back
+  bypass covers the last two slots of each interlock window only, because the
+  node stage needs three cycles from its result to the new entry and the
+  drop-table write waits for admission. Both rates are above what three
   ports of minimum frames need (one every 12.9 cycles), but the margin the
-  plan kept for the host port and for management operations is smaller.
+  plan kept for the host port and for management operations is smaller. At
+  the top level, ``top_worst_rate`` and ``top_worst_rate_shared`` offer the
+  worst same-set load with the host and table reads added. Both pass with
+  the bypass, at 11.86 records per 100 core cycles (5.18 from the one
+  node) and no ingress overflow, so the arrivals, not the pipeline, set
+  that rate.
 - No top-level test has both LANs out of window while a resynchronization run
   is open. The per-LAN run rule is checked in the design only by the decision
   testbench (``tables_decide_both_out``, ``tables_decide_stray_copy``).
@@ -633,8 +702,9 @@ The open issues of the regression are listed below.
   the box builds, because the admission request cannot tell them apart.
 - The release flow has not been run: place and route, the routed equivalence
   proofs, gate-level simulation of the netlist and timing at the slow and fast
-  corners. The full-size build has not been synthesized (``make synth``).
-  ``make synth-pnr`` meets 1,739 ps on the place-and-route build by the
-  synthesis tool's estimate of the layout, with 2 ps to spare, in 485,217
-  cells, which is above the 40,000 cells at which the flow must go unit by
-  unit.
+  corners. ``make synth-pnr`` meets 1,739 ps on the place-and-route build by
+  the synthesis tool's estimate of the layout, with 13 ps to spare, in
+  483,018 cells, which is above the 40,000 cells at which the flow must go
+  unit by unit. ``make synth`` meets it on the full-size build with 1 ps to
+  spare, in 471,113 cells, so the margin there is nearly gone. Both are
+  estimates before placement, not timing sign-off.
