@@ -3,14 +3,17 @@ module bnl_hash_table_formal
   import bnl_pkg::*;
   import bnl_tables_pkg::*;
 #(
-    parameter  int KeyW       = 3,
-    parameter  int PayloadW   = 1,
-    parameter  int Entries    = 32,
-    parameter  int WriteDelay = DropWrite - LateRead,
-    parameter  int Window     = DropWindow,
-    parameter  int TickW      = 2,
-    localparam int Sets       = Entries / (TableBanks * TableWays),
-    localparam int SetW       = (Sets > 1) ? $clog2(Sets) : 1
+    parameter int KeyW = 3,
+    parameter int PayloadW = 1,
+    parameter int Entries = 32,
+    parameter bit NodeTiming = 1'b0,  // else the drop table's
+    parameter bit ProxyTiming = 1'b0,
+    parameter int TickW = 2,
+    localparam int WriteDelay = NodeTiming ? NodeWrite - NodeRead
+                              : ProxyTiming ? ProxyWrite - LateRead : DropWrite - LateRead,
+    localparam int Window = NodeTiming ? NodeWindow : ProxyTiming ? ProxyWindow : DropWindow,
+    localparam int Sets = Entries / (TableBanks * TableWays),
+    localparam int SetW = (Sets > 1) ? $clog2(Sets) : 1
 ) (
     input logic clk,
     input logic rst,
@@ -398,12 +401,14 @@ module bnl_hash_table_formal
   end
 
   // READS AGAINST PENDING WRITES
-  // The checker's form: a write lands on no set that a younger read has taken.
+  // The checker's form: a write lands on no set that a younger read has taken,
+  // except the reads one and three cycles before it, which take the written
+  // line through the bypass.
   logic passed_write;
 
   always_comb begin
     passed_write = 1'b0;
-    for (int a = 1; a < WriteDelay; a++) begin
+    for (int a = 2 * ForwardSlots; a < WriteDelay; a++) begin
       for (int b = 0; b < TableBanks; b++) begin
         if (dut.write_enable[b] && age_valid[a] && age_banks[a][b]
             && age_sets[a][b] == dut.write_set) begin
@@ -448,6 +453,8 @@ module bnl_hash_table_formal
       a_clean : assert (all_clean);
       a_write_one_bank : assert ($countones(dut.write_enable) <= 1);
       a_pending_clean : assert (dut.write_enable == '0 || pending_clean == '1);
+      a_pending_lines :
+      assert (dut.write_enable == '0 || dut.write_line == {TableBanks{pending_line}});
       a_pending_unique : assert (dut.write_enable == '0 || !has_duplicate(next_way));
 
       // slot phase
@@ -468,7 +475,7 @@ module bnl_hash_table_formal
       end
       for (int a = 0; a < WriteDelay; a++) begin
         for (int b = a + 1; b <= WriteDelay; b++) begin
-          if (b - a < WriteDelay) begin
+          if (b - a <= 2 * Window) begin
             assert (!(age_valid[a] && age_valid[b] && shares_set(a, b)));
           end
         end
@@ -506,13 +513,14 @@ module bnl_hash_table_formal
       end
 
       // decoded ways through the compare stages
-      a_decode_clean : assert (!age_valid[3] || (dut.single_q == '0 && dut.double_q == '0));
+      a_decode_clean :
+      assert (!age_valid[3] || (dut.read_single_q == '0 && dut.read_double_q == '0));
       a_compare_clean : assert (!age_valid[4] || (dut.single_s4 == '0 && dut.double_s4 == '0));
       a_select_clean : assert (!age_valid[5] || (dut.single_s5 == '0 && dut.double_s5 == '0));
       a_target_clean : assert (!age_valid[6] || (dut.single_s6 == '0 && dut.double_s6 == '0));
       for (int e = 0; e < NumEntries; e++) begin
         if (read_entry[3][e]) begin
-          assert (!age_valid[3] || dut.way_q[e] == read_way[3][e]);
+          assert (!age_valid[3] || dut.read_way_q[e] == read_way[3][e]);
         end
         if (read_entry[4][e]) begin
           assert (!age_valid[4] || (dut.way_s4[e] == read_way[4][e]
@@ -523,12 +531,13 @@ module bnl_hash_table_formal
           assert (!age_valid[5] || (dut.way_s5[e] == read_way[5][e]
                                     && (dut.hit_q[e] || dut.stale_match_q[e]) == key_found[5][e]));
         end
-        if (read_entry[6][e]) begin
-          assert (!age_valid[6] || dut.way_s6[e] == read_way[6][e]);
-        end
         if (age_lookup[6] && key_found[6][e]) begin
           assert (!age_valid[6] || {dut.target_bank_q, dut.target_way_q} == 4'(e));
         end
+      end
+      for (int w = 0; w < TableWays; w++) begin
+        assert (!age_valid[6]
+                || dut.way_s6[w] == read_way[6][{dut.target_bank_q, table_way_t'(w)}]);
       end
       a_target_index :
       assert (!age_valid[6] || age_lookup[6]
@@ -625,11 +634,14 @@ module bnl_hash_table_formal
     end
   end
 
-  // A set read again in the first slot after the write-back of its last reader.
+  // A set read again in the first slot that the interlock allows, which takes
+  // the older write through the late bypass.
+  localparam int NextAge = 2 * Window + 2;
+
   always_ff @(posedge clk) begin
     if (rst) begin
       same_set_next <= 1'b0;
-    end else if (age_valid[0] && age_valid[WriteDelay+1] && shares_set(0, WriteDelay + 1)) begin
+    end else if (age_valid[0] && age_valid[NextAge] && shares_set(0, NextAge)) begin
       same_set_next <= 1'b1;
     end
   end
