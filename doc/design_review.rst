@@ -223,7 +223,9 @@ their results are those of the regression, not of this table. A part marked
        and the netlist can differ (``tools/README.rst``).
      - ``tables_decide_interlock_window`` and ``make elab``. The test also
        passes without the fix, because the team simulator wakes the
-       assignment when the window changes.
+       assignment when the window changes. The proof of unique keys
+       (``bnl_hash_table.sby``) reads the interlock as synthesis does and
+       holds with the window of each table.
    * - DR-21
      - One node's records pass the decision pipeline only once per 14
        cycles, because a record waits for the write-back of an older one on
@@ -286,6 +288,7 @@ their results are those of the regression, not of this table. A part marked
        ``make synth-pnr`` gave 128,993 registers (481,247 cells, 12 ps to
        spare) before and 124,419 registers (473,051 cells, 8 ps to spare)
        after.
-     - The engine and decision tests and the bounded check, unchanged
-       (``tables_engine_*``, ``tables_decide_*``, ``bnl_hash_table.sby``
-       task ``bmc``)
+     - The engine and decision tests, unchanged (``tables_engine_*``,
+       ``tables_decide_*``), and the unbounded proof of unique keys
+       (``bnl_hash_table.sby``), whose invariants check the four ways held
+       after the target choice against the RAM

@@ -478,11 +478,12 @@ checker, which runs in the simulation tests.
      - Wall time
    * - ``dv/tables/formal/bnl_hash_table.sby``
      - No key is held twice among its candidate places, with the set
-       interlock, at the drop table's timing, on 3-bit keys and two sets per
-       bank. Unbounded, by induction over one cycle with helper invariants.
-       The cover task reaches a key written back twice and a key inserted,
-       removed and inserted again.
-     - 188 s
+       interlock and the write-back bypass, on 3-bit keys and two sets per
+       bank, at the timing of each of the three tables. Unbounded, by
+       induction over one cycle with helper invariants. The cover task
+       reaches a key written back twice and a key inserted, removed and
+       inserted again.
+     - WALL_TABLE
    * - ``dv/formal/bnl_bufmgr_audit.sby``
      - The leak audit beside allocation and release on 4 cells (1 KiB):
        free plus allocated cells equal the total, no free cell is held, and
@@ -513,51 +514,63 @@ Hashed table
 
 The harness (``dv/tables/formal/bnl_hash_table_formal.sv``) issues
 operations to the engine through ``bnl_table_interlock`` in slots every
-other cycle, as the decision pipeline does. The waiting token, the other tables'
-interlocks, the scrubber's requests and the write-back action are free
-inputs, so any mix of lookups, indexed operations and scrubs is checked. The
-engine runs at the drop table's timing, 13 cycles from read to write with an
-interlock window of six slots, which is the longest of the three tables. A
-lookup writes back only its own key. An indexed write may write any key that
-the table does not hold in another of that key's candidate places, because
-software that writes such a key makes the duplicate itself. The proof starts
-in reset from any table of error-free code words that holds each key once.
+other cycle, as the decision pipeline does. The waiting token, the other
+tables' interlocks, the scrubber's requests and the write-back action are
+free inputs, so any mix of lookups, indexed operations and scrubs is
+checked. A lookup writes back only its own key. An indexed write may write
+any key that the table does not hold in another of that key's candidate
+places, because software that writes such a key makes the duplicate itself.
+The proof starts in reset from any table of error-free code words that holds
+each key once.
+
+The ``prove`` task runs at the drop table's timing, 13 cycles from read to
+write with an interlock window of four slots. The engine takes the line of a
+write one or three cycles after a read in place of what it read, so an
+operation may issue ten or twelve cycles after an older one on the same set.
+``prove_node`` (11 cycles, three slots) and ``prove_proxy`` (9 cycles, two
+slots) take the other tables' timing from the same package constants.
 
 The sizes are cut to 3-bit keys and two sets in each bank, with a harness
 hash in place of the H3 matrices, so keys meet in every bank. Stamps, the
 current time and the forget time stay below four ticks, which still expires
 entries and wraps ages. Left out are ECC errors and injection, the clear,
-and the ten cycles between slot issue and the drop table's read. The window
-counts slots, so that offset does not change which operations overlap.
+and the cycles between slot issue and the table's read. The window counts
+slots, so that offset does not change which operations overlap.
 
 The property holds in every reachable state, by induction over one cycle
-(``prove`` task, bitwuzla). The helper invariants tie every operation in
-flight, by its age, to the engine's stage registers, to its entry in the
-interlock window and to the table words it read:
+(bitwuzla). The helper invariants tie every operation in flight, by its age,
+to the engine's stage registers, to its entry in the interlock window and to
+the table words it read:
 
-- no two operations less than 13 cycles apart share a set of a bank that
+- no two operations within the interlock window share a set of a bank that
   both use, and every write lands in a set that its operation read;
-- every stage holds the words of the sets its operation read, as the RAM
-  still holds them, with no error flagged;
+- the registered line and every later stage hold the words of the sets the
+  operation read as the RAM holds them now, with the writes of the bypass
+  taken in, and no error flagged;
 - from target selection on, a lookup's target way is the only place among
   its candidate sets that can hold its key;
-- the RAM words stay error-free, and the pending write leaves no key twice.
+- the RAM words stay error-free, every bank's copy of the write line is the
+  same, and the pending write leaves no key twice.
 
-With the interlock window cut by one slot (``-G Window=5``), the induction
-fails at the overlap invariant, so the proof rests on the window. The
-``cover`` task narrows the inputs to lookups of one key through an empty
-table with live entries. A search of every step first reached a set read
-again in the first slot after the previous write at step 17, a key written
-back twice at step 30, and a key inserted, removed and inserted again at step
-44. The flags stay set, so the task searches steps 44 and 45 only and finds
-all four there.
+Three deliberate faults, each applied to a copy, were run against the
+``prove`` task: an interlock window one slot short, the late bypass taken
+out and the early bypass taken out. Each makes the induction fail: the
+short window at ``a_interlock``, the missing late bypass at the compare
+stage's ways and the missing early bypass at the registered line. From reset,
+a bounded run of the short window with the cover task's inputs reaches a
+write onto a set that a younger read has taken at step 16. The ``cover`` task narrows
+the inputs to lookups of one key through an empty table with live entries.
+It reaches a set read again in the first slot that the interlock allows,
+through the late bypass (step 14), a key written back twice (step 26), and a
+key inserted, removed and inserted again (step 36).
 
 The checker ``bnl_hash_table_checker`` holds the proved properties that the
 engine's ports show: ``a_unique_key`` (a lookup matches at most one way of
 its candidate sets), ``a_interlock`` (a write lands on no set that a younger
-read has taken) and ``a_read_not_on_write``. It is bound into every table
-engine in the ``tables_decide_*`` tests. The harness proves these three in
-the same form, beside the stronger statement on the RAM contents.
+read has taken, except through the bypass) and ``a_read_not_on_write``. It
+is bound into every table engine in the ``tables_decide_*`` tests. The
+harness proves these three in the same form, beside the stronger statement on
+the RAM contents.
 
 Protocol models
 ---------------
@@ -592,28 +605,29 @@ counterexample (see Known issues).
      - Time
    * - ``decision_pipe``
      - no error, complete
-     - 2,450,756
-     - 264 s
+     - 564,015
+     - 49 s
    * - ``prp_discard``
      - no error, complete
      - 112,568
-     - 14 s
+     - 13 s
    * - ``prp_discard``, ``PlanResync``
      - counterexample, as expected
-     - 629
+     - 1,412
      - under 1 s
    * - ``prp_discard``, ``RunNumbering``
      - counterexample, as expected
-     - 10,373
+     - 9,872
      - 1 s
    * - ``prp_discard``, ``BothLose``
      - counterexample (known issue)
-     - 53,405
-     - 5 s
+     - 29,615
+     - 1 s
 
 The figures are from one ``make model`` run with the verifiers on two
-threads, on a shared machine whose load average stayed near 55 on eight
-cores. Under that load the decision pipeline model comes close to its limit.
+threads, on a shared machine whose load average stayed near 50 on eight
+cores. With several threads the search order varies, so the variants' state
+counts and traces differ from run to run.
 
 The ``PlanResync`` and ``RunNumbering`` variants give their counterexamples
 at the cut size too, and are repeated by the directed tests
