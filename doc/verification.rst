@@ -466,8 +466,9 @@ default tasks of every job with two processes, each job under a wall-clock
 limit of 300 s (``FORMAL_TIME_LIMIT``). A job passes only when the tool exits
 with 0 and every task reports PASS, so a failed, undecided or timed-out task
 fails the target. ``make formal`` is part of CI (``formal-ci`` is the same
-target). Every proved property is also a concurrent assertion of a bound
-checker, which runs in the simulation tests.
+target). The property each job is written for is also a concurrent assertion
+of a bound checker that runs in the simulation tests, in the form that the
+unit's signals show. The helper invariants of an induction are not.
 
 .. list-table::
    :header-rows: 1
@@ -483,25 +484,26 @@ checker, which runs in the simulation tests.
        induction over one cycle with helper invariants. The cover task
        reaches a key written back twice and a key inserted, removed and
        inserted again.
-     - WALL_TABLE
+     - 189 s
    * - ``dv/formal/bnl_bufmgr_audit.sby``
      - The leak audit beside allocation and release on 4 cells (1 KiB):
        free plus allocated cells equal the total, no free cell is held, and
        neither a release nor an audit reclaim frees an uncommitted or live
        cell. Bounded at 20 cycles, which includes the first reclaim of an
        orphan (cover step 19).
-     - 41 s
+     - 45 s
    * - ``dv/formal/bnl_bufmgr_cells.sby``
      - The same cell properties on 32 cells (8 KiB) with allocation, owed
        masks, release, recoveries and the audit. Bounded at 12 cycles, which
        covers pops, drops, commits, clears and recoveries, but not a release
        (the first ends at step 15), so releases and the audit rest on the
        4-cell job.
-     - 50 s
+     - 53 s
 
-The wall times are those of one ``make formal`` run, 279 s in all, on a
-shared machine whose load average stayed near 50 on eight cores, so a run on
-two free cores should take less.
+The wall times are those of one ``make formal`` run, 287 s in all, on a
+shared machine whose load average stayed near 43 on eight cores, so a run on
+two free cores should take less. The four tasks of the table job run two at
+a time, and its cover task is the longest (188 s).
 
 Each buffer-manager job also has a ``prove`` task by property-directed
 reachability, which is run only on request and has no recorded result. No
