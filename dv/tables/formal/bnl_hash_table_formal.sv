@@ -61,8 +61,7 @@ module bnl_hash_table_formal
   // START
   // The proof starts in reset from any table of error-free code words that
   // holds each key once, with stamps of a few ticks and no RAM write pending.
-  // The clear is left out, so the table need not be empty and the depth is
-  // spent on operations rather than on filling sets.
+  // The clear is left out, so the table need not start empty.
   logic first_cycle;
   logic checking;
   logic duplicate;
@@ -233,7 +232,8 @@ module bnl_hash_table_formal
   // WRITE-BACK RULES OF THE TABLE USER
   // A lookup writes only its own key. An indexed write (software or scrub) may
   // write any key that the table does not already hold in another of that
-  // key's candidate places; writing such a key is left to software.
+  // key's candidate places, because software that writes such a key makes the
+  // duplicate itself.
   logic wb_lookup;
   logic [KeyW-1:0] wb_key;
   logic index_key_elsewhere;
@@ -323,7 +323,7 @@ module bnl_hash_table_formal
 
   assign all_clean = clean_way == '1 && short_stamp == '1;
 
-  // Number of places among the candidate sets of each key that hold it.
+  // A key held in more than one place among its candidate sets.
   function automatic logic has_duplicate(
       input way_bits_t [TableBanks-1:0][Sets-1:0][TableWays-1:0] ways);
     logic found;
@@ -431,8 +431,9 @@ module bnl_hash_table_formal
 
   // HELPER INVARIANTS
   // Each operation in flight is tied to its age: the engine's stage, the
-  // interlock's window entry, and the table contents it read, which no other
-  // operation changes before its write-back.
+  // interlock's window entry, and the table contents it read. From the
+  // registered line on, a stage holds them as the RAM holds them now, because
+  // the writes that land after the read are those of the bypass.
   way_bits_t [ResultDelay-1:0][NumEntries-1:0] read_way;  // as the RAM holds it now
   logic [ResultDelay-1:0][NumEntries-1:0] read_entry;  // bank read by the operation
   logic [ResultDelay-1:0][NumEntries-1:0] key_found;
