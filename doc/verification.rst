@@ -683,8 +683,9 @@ The open issues of the regression are listed below.
   order the same variant ends with a copy discarded although its frame was
   never delivered. ``SEQ_WINDOW`` may be set to 1, so the specification's
   limits do not exclude it. It has not been reproduced in RTL simulation and
-  has no directed test yet. The discard model itself holds only with losses
-  on one LAN at a time.
+  has no directed test yet. The discard model itself holds, exhaustively,
+  only with losses on one LAN at a time (112,568 states in 13 s, and the
+  decision pipeline model 564,015 states in 49 s, ``make model``).
 - The hashed-table proof leaves out ECC errors, the clear, and indexed
   writes of a key that the table holds elsewhere. Neither buffer-manager
   proof is unbounded: ``abc pdr`` on the audit job did not decide within 45
