@@ -535,9 +535,11 @@ slots) take the other tables' timing from the same package constants.
 The sizes are cut to 3-bit keys and two sets in each bank, with a harness
 hash in place of the H3 matrices, so keys meet in every bank. Stamps, the
 current time and the forget time stay below four ticks, which still expires
-entries and wraps ages. Left out are ECC errors and injection, the clear,
-and the cycles between slot issue and the table's read. The window counts
-slots, so that offset does not change which operations overlap.
+entries and wraps ages. A reset can come at any time, and the table may
+clear after it or keep its entries, as the proxy table does through a core
+reset alone. Left out are ECC errors and injection, and the cycles between
+slot issue and the table's read. The window counts slots, so that offset
+does not change which operations overlap.
 
 The property holds in every reachable state, by induction over one cycle
 (bitwuzla). The helper invariants tie every operation in flight, by its age,
@@ -686,8 +688,8 @@ The open issues of the regression are listed below.
   has no directed test yet. The discard model itself holds, exhaustively,
   only with losses on one LAN at a time (112,568 states in 13 s, and the
   decision pipeline model 564,015 states in 49 s, ``make model``).
-- The hashed-table proof leaves out ECC errors, the clear, and indexed
-  writes of a key that the table holds elsewhere. Neither buffer-manager
+- The hashed-table proof leaves out ECC errors, and indexed writes of a key
+  that the table holds elsewhere. Neither buffer-manager
   proof is unbounded: ``abc pdr`` on the audit job did not decide within 45
   minutes.
 - Coverage is not in CI. Building the top-level testbench with coverage takes

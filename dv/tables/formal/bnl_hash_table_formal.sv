@@ -27,6 +27,7 @@ module bnl_hash_table_formal
     input table_way_t             cand_way,
     input logic                   others_clear,
     input logic                   scrub_enable,
+    input logic                   clear_table,   // this table clears after a reset
 
     // AGING, IN A FEW TICKS
     input logic [TickW-1:0] now_ticks,
@@ -61,7 +62,8 @@ module bnl_hash_table_formal
   // START
   // The proof starts in reset from any table of error-free code words that
   // holds each key once, with stamps of a few ticks and no RAM write pending.
-  // The clear is left out, so the table need not start empty.
+  // A table may skip the clear after a reset, as the proxy table does, so the
+  // table need not start empty.
   logic first_cycle;
   logic checking;
   logic duplicate;
@@ -103,7 +105,10 @@ module bnl_hash_table_formal
   assign wb_stamp = coarse_t'(stamp_ticks);
 
   // SLOT ISSUE
+  // Slots wait while the tables clear, in the cycle after every reset.
   logic phase;
+  logic hold;
+  logic clear_start;
   logic slot;
   sets_t cand_sets;
   logic cand_clear;
@@ -123,7 +128,10 @@ module bnl_hash_table_formal
     end
   end
 
-  assign slot = phase;
+  always_ff @(posedge clk) hold <= rst;
+
+  assign clear_start = hold && clear_table;
+  assign slot = phase && !hold;
   assign cand_sets = cand_lookup ? hash_key(cand_key) : {TableBanks{cand_set}};
   assign token_go = slot && cand_use && cand_clear && others_clear;
 
@@ -253,7 +261,7 @@ module bnl_hash_table_formal
   ) dut (
       .clk            (clk),
       .rst            (rst),
-      .clear_start    (1'b0),
+      .clear_start    (clear_start),
       .now            (now),
       .forget         (forget),
       .op_valid       (op_valid),
@@ -458,7 +466,8 @@ module bnl_hash_table_formal
       assert (dut.write_enable == '0 || dut.write_line == {TableBanks{pending_line}});
       a_pending_unique : assert (dut.write_enable == '0 || !has_duplicate(next_way));
 
-      // slot phase
+      // slot phase and clear
+      a_idle_while_clearing : assert (!hold || (age_valid == '0 && dut.write_enable == '0));
       a_read_phase : assert (!op_valid || !phase);
       a_write_phase : assert (dut.write_enable == '0 || phase);
       for (int a = 1; a < Ages; a++) begin
