@@ -484,26 +484,26 @@ unit's signals show. The helper invariants of an induction are not.
        induction over one cycle with helper invariants. The cover task
        reaches a key written back twice and a key inserted, removed and
        inserted again.
-     - 189 s
+     - 153 s
    * - ``dv/formal/bnl_bufmgr_audit.sby``
      - The leak audit beside allocation and release on 4 cells (1 KiB):
        free plus allocated cells equal the total, no free cell is held, and
        neither a release nor an audit reclaim frees an uncommitted or live
        cell. Bounded at 20 cycles, which includes the first reclaim of an
        orphan (cover step 19).
-     - 45 s
+     - 31 s
    * - ``dv/formal/bnl_bufmgr_cells.sby``
      - The same cell properties on 32 cells (8 KiB) with allocation, owed
        masks, release, recoveries and the audit. Bounded at 12 cycles, which
        covers pops, drops, commits, clears and recoveries, but not a release
        (the first ends at step 15), so releases and the audit rest on the
        4-cell job.
-     - 53 s
+     - 47 s
 
-The wall times are those of one ``make formal`` run, 287 s in all, on a
-shared machine whose load average stayed near 43 on eight cores, so a run on
+The wall times are those of one ``make formal`` run, 231 s in all, on a
+shared machine whose load average stayed near 40 on eight cores, so a run on
 two free cores should take less. The four tasks of the table job run two at
-a time, and its cover task is the longest (188 s).
+a time, and its cover task is the longest.
 
 Each buffer-manager job also has a ``prove`` task by property-directed
 reachability, which is run only on request and has no recorded result. No
