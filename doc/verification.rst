@@ -562,11 +562,12 @@ out and the early bypass taken out. Each makes the induction fail: the
 short window at ``a_interlock``, the missing late bypass at the compare
 stage's ways and the missing early bypass at the registered line. From reset,
 a bounded run of the short window with the cover task's inputs reaches a
-write onto a set that a younger read has taken at step 16. The ``cover`` task narrows
-the inputs to lookups of one key through an empty table with live entries.
-It reaches a set read again in the first slot that the interlock allows,
-through the late bypass (step 14), a key written back twice (step 26), and a
-key inserted, removed and inserted again (step 36).
+write onto a set that a younger read has taken at step 16.
+
+The ``cover`` task narrows the inputs to lookups of one key through an empty
+table with live entries. It reaches a set read again in the first slot that
+the interlock allows, through the late bypass (step 14), a key written back
+twice (step 26), and a key inserted, removed and inserted again (step 36).
 
 The checker ``bnl_hash_table_checker`` holds the proved properties that the
 engine's ports show: ``a_unique_key`` (a lookup matches at most one way of
@@ -590,14 +591,16 @@ exhaustively.
 To finish within the limit, the discard model was cut to a 3-bit sequence
 number with a window of 1, a drop table of two sets of one way, and losses on
 one LAN at a time. Between two frames that both LANs carry, only one LAN
-loses frames. This is safe for the rules it checks because the box treats
-the two LANs alike, so each run of losses on one LAN is checked with either
-LAN losing, and a LAN's losses still build up skew against the other. The
-smaller space keeps the cases that matter: a late copy at a distance of 2 is
-out of window, a run can cross half the space, and every insert into a full
-set evicts. What it leaves out is losses on both LANs within one such
-stretch. That case is kept as a variant, ``BothLose``, which gives a
-counterexample (see Known issues).
+loses frames. The smaller sizes keep the cases the rules are written for. A
+late copy at a distance of 2 is out of window, a run can cross half the
+space, and every insert into a full set evicts. The box treats the two LANs
+alike, so either LAN may be the one that loses, and its losses still build
+up skew against the other.
+
+The loss cut is not safe. With losses on both LANs in one stretch, which
+the variant ``BothLose`` allows, the model finds a copy delivered twice
+after a restart (see Known issues). The model's pass therefore covers
+losses on one LAN at a time only.
 
 .. list-table::
    :header-rows: 1
@@ -635,8 +638,8 @@ counts and traces differ from run to run.
 
 The ``PlanResync`` and ``RunNumbering`` variants give their counterexamples
 at the cut size too, and are repeated by the directed tests
-``tables_decide_late_copy`` and ``tables_decide_stray_copy``. The single
-shared run that the model first found wanting is repeated by
+``tables_decide_late_copy`` and ``tables_decide_stray_copy``. The model's
+earlier finding that one run shared by both LANs fails is repeated by
 ``tables_decide_both_out``. The ``BothLose`` counterexample has no directed
 test yet.
 
