@@ -105,11 +105,13 @@ Their tests are listed in ``dv/tables``, ``dv/bufmgr``, ``dv/mac`` and
      - Sequence wraparound from 65,000, and out-of-window frames with a
        window of 5 and skew of 30.
    * - ``tables_decide_restart``, ``tables_decide_late_copy``,
-       ``tables_decide_stray_copy``, ``tables_decide_both_out``
+       ``tables_decide_stray_copy``, ``tables_decide_both_out``,
+       ``tables_decide_both_lose``
      - Directed node-stage cases: a node restarting from 30,999 to 0, one
        late out-of-window copy, a stray late copy opening a run far behind,
-       and both LANs out of window at once. The last three are the
-       counterexamples of the discard model.
+       both LANs out of window at once, and alternate losses on both LANs
+       with a window of 1. The last four are the counterexamples of the
+       discard model.
    * - ``tables_decide_table_access``, ``tables_decide_ecc_single``,
        ``tables_decide_ecc_double``
      - Management table operations among frame records, and injected single
@@ -640,8 +642,8 @@ The ``PlanResync`` and ``RunNumbering`` variants give their counterexamples
 at the cut size too, and are repeated by the directed tests
 ``tables_decide_late_copy`` and ``tables_decide_stray_copy``. The model's
 earlier finding that one run shared by both LANs fails is repeated by
-``tables_decide_both_out``. The ``BothLose`` counterexample has no directed
-test yet.
+``tables_decide_both_out``, and the ``BothLose`` counterexample by
+``tables_decide_both_lose``, which fails (see Known issues).
 
 Mutants
 -------
@@ -680,17 +682,19 @@ The open issues of the regression are listed below.
   fills it, and the register block has no testbench of its own. Until a test
   catches it, the register block's share of the planted faults stays out of
   CI (``MUTANT_UNITS_CI`` in the Makefile).
-- The discard rules let a copy through twice when both LANs lose alternate
-  frames after a node restart and the window is 1 (``prp_discard`` variant
-  ``BothLose``, ``make model``). No run ever agrees, and when a frame comes
-  within the window behind the highest and ends both runs, the late copy of
-  a frame that a run numbered gets another wrap count. In another search
-  order the same variant ends with a copy discarded although its frame was
-  never delivered. ``SEQ_WINDOW`` may be set to 1, so the specification's
-  limits do not exclude it. It has not been reproduced in RTL simulation and
-  has no directed test yet. The discard model itself holds, exhaustively,
-  only with losses on one LAN at a time (112,568 states in 13 s, and the
-  decision pipeline model 564,015 states in 49 s, ``make model``).
+- ``tables_decide_both_lose`` fails. The discard rules let a copy through
+  twice when both LANs lose alternate frames and the window is 1, which
+  ``SEQ_WINDOW`` allows. No resynchronization run ever agrees, and when a
+  frame comes within the window behind the highest and ends both runs, the
+  late copy of a frame that a run numbered gets another wrap count. The test
+  takes the node from 0 to half the sequence space and on to 65,535, and
+  copy B of 65,534 is delivered a second time. The RTL follows the rule, so
+  this needs a change of the rule or of the limits in the specification. The
+  discard model finds it as the ``BothLose`` variant (``make model``), where
+  another search order ends with a copy discarded although its frame was
+  never delivered. The model itself holds, exhaustively, only with losses on
+  one LAN at a time (112,568 states in 13 s, and the decision pipeline model
+  564,015 states in 49 s, ``make model``).
 - The hashed-table proof leaves out ECC errors, and indexed writes of a key
   that the table holds elsewhere. Neither buffer-manager
   proof is unbounded: ``abc pdr`` on the audit job did not decide within 45

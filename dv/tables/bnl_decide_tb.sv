@@ -242,6 +242,28 @@ module bnl_decide_tb;
     end
   endtask
 
+  // After the node is learned at 0, the LANs lose alternate frames from half
+  // the sequence space on, so with a window of 1 no resynchronization run ever
+  // agrees. Admission refuses those frames, so the drop table stays empty. Copy
+  // A of 65,534 is numbered from a run, then 65,535 comes in window and ends
+  // both runs, and copy B of 65,534 must still match copy A's entry.
+  task automatic build_both_lose();
+    item_t item;
+    add_copy(PORT_LAN_A, 0, 0);
+    add_copy(PORT_LAN_B, 0, 0);
+    for (int s = 32766; s <= 65535; s++) begin
+      if (s == 65534) begin
+        add_copy(PORT_LAN_A, s, s);
+        continue;
+      end
+      item.rec = make_record(s % 2 == 1 ? PORT_LAN_A : PORT_LAN_B, NodeMacBase, SeqW'(s));
+      item.frame_id = s;
+      item.reject = 1'b1;
+      items.push_back(item);
+    end
+    add_copy(PORT_LAN_B, 65534, 65534);
+  endtask
+
   // REFERENCE MODEL
   typedef struct {
     bit seq_valid;
@@ -962,6 +984,7 @@ module bnl_decide_tb;
       "stray_copy": build_stray_copy();
       "both_out": build_both_out();
       "interlock_window": build_interlock_window();
+      "both_lose": build_both_lose();
       default:
       build_lan_stream(frames, node_count, start_seq, skew, loss_a, loss_b, other_rate,
                        reject_rate);
