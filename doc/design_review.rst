@@ -39,9 +39,10 @@ their results are those of the regression, not of this table. A part marked
        (see DR-14), and the copies of those frames are still discarded
        through the drop table.
      - ``top_seq_restart``, ``tables_decide_restart``, and ``prp_discard.m``
-       (a restart, with losses on one LAN at a time). With losses on both
-       LANs and a window of 1 the model delivers a copy twice after a
-       restart, so this row is not closed (see Known issues).
+       (a restart, with losses on one LAN at a time). With alternate losses
+       on both LANs and a window of 1 a copy is delivered twice after a
+       restart, in the model and in ``tables_decide_both_lose``, so this row
+       is not closed (see Known issues).
    * - DR-3
      - The interlink's lowest class is full when copy A arrives. A inserts,
        is refused by admission, and copy B later hits and is discarded, so
