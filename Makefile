@@ -53,6 +53,7 @@ FORMAL_PROCESSES ?= 2
 
 formal:
 	@mkdir -p build/formal; failed=0; \
+	[ -n "$(FORMAL_JOBS)" ] || { echo "no proof jobs found"; exit 1; }; \
 	for job in $(FORMAL_JOBS); do \
 	  dir=$$(dirname $$job); name=$$(basename $$job .sby); log=build/formal/$$name.log; \
 	  start=$$SECONDS; \
