@@ -49,9 +49,11 @@ tests were written from the interface note.
      - The node follows a restart after four agreeing out-of-window frames
        (see DR-14), and the copies of those frames are still discarded
        through the drop table.
-     - ``top_seq_restart``, ``tables_decide_restart``. The protocol model
-       ``prp_discard.m`` includes a restart, but its bounded run stopped at
-       the time limit, so it covers in part.
+     - ``top_seq_restart``, ``tables_decide_restart``, and ``prp_discard.m``
+       (a restart, with losses on one LAN at a time). With alternate losses
+       on both LANs and a window of 1 a copy is delivered twice after a
+       restart, in the model and in ``tables_decide_both_lose``, so this row
+       is not closed (see Known issues).
    * - DR-3
      - The interlink's lowest class is full when copy A arrives. A inserts,
        is refused by admission, and copy B later hits and is discarded, so
@@ -233,7 +235,9 @@ tests were written from the interface note.
        and the netlist can differ (``tools/README.rst``).
      - ``tables_decide_interlock_window`` and ``make elab``. The test also
        passes without the fix, because the team simulator wakes the
-       assignment when the window changes.
+       assignment when the window changes. The proof of unique keys
+       (``bnl_hash_table.sby``) reads the interlock as synthesis does and
+       holds with the window of each table.
    * - DR-21
      - One node's records pass the decision pipeline only once per 14
        cycles, because a record waits for the write-back of an older one on
@@ -527,3 +531,7 @@ tests were written from the interface note.
        frame, and only a link loss or a port reset cuts it.
      - ``top_regs_flush_held_host``, ``top_port_disable_lan``,
        ``top_port_disable_lan_b``, ``top_port_disable_interlink``
+     - The engine and decision tests, unchanged (``tables_engine_*``,
+       ``tables_decide_*``), and the unbounded proof of unique keys
+       (``bnl_hash_table.sby``), whose invariants check the four ways held
+       after the target choice against the RAM

@@ -113,11 +113,13 @@ Their tests are listed in ``dv/tables``, ``dv/bufmgr``, ``dv/mac`` and
      - Sequence wraparound from 65,000, and out-of-window frames with a
        window of 5 and skew of 30.
    * - ``tables_decide_restart``, ``tables_decide_late_copy``,
-       ``tables_decide_stray_copy``, ``tables_decide_both_out``
+       ``tables_decide_stray_copy``, ``tables_decide_both_out``,
+       ``tables_decide_both_lose``
      - Directed node-stage cases: a node restarting from 30,999 to 0, one
        late out-of-window copy, a stray late copy opening a run far behind,
-       and both LANs out of window at once. The last three are the
-       counterexamples of the discard model.
+       both LANs out of window at once, and alternate losses on both LANs
+       with a window of 1. The last four are the counterexamples of the
+       discard model.
    * - ``tables_decide_table_access``, ``tables_decide_ecc_single``,
        ``tables_decide_ecc_double``
      - Management table operations among frame records, and injected single
@@ -882,21 +884,30 @@ merged data, and the report names it.
 Formal
 ------
 
-Formal proofs run in SymbiYosys (``make formal``) at small sizes. The
-property in each harness is also checked in simulation by the bound
-checkers.
+Formal proofs run in SymbiYosys at small sizes. ``make formal`` runs the
+default tasks of every job with two processes, each job under a wall-clock
+limit of 300 s (``FORMAL_TIME_LIMIT``). A job passes only when the tool exits
+with 0 and every task reports PASS, so a failed, undecided or timed-out task
+fails the target. ``make formal`` is part of CI (``formal-ci`` is the same
+target). The property each job is written for is also a concurrent assertion
+of a bound checker that runs in the simulation tests, in the form that the
+unit's signals show. The helper invariants of an induction are not.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 66
+   :widths: 30 52 18
 
    * - Job
-     - Property and depth
+     - Property and proof
+     - Wall time
    * - ``dv/tables/formal/bnl_hash_table.sby``
-     - No key is held twice among its candidate places, starting from any
-       table of error-free code words that holds each key once, with no write
-       under way. Bounded model check to depth 24, with a cover task of the
-       same depth.
+     - No key is held twice among its candidate places, with the set
+       interlock and the write-back bypass, on 3-bit keys and two sets per
+       bank, at the timing of each of the three tables. Unbounded, by
+       induction over one cycle with helper invariants. The cover task
+       reaches a key written back twice and a key inserted, removed and
+       inserted again.
+     - 153 s
    * - ``dv/formal/bnl_bufmgr_audit.sby``
      - Cell conservation on 4 cells (1 KiB, the smallest buffer size a build
        takes, in two bitmap words of two) with allocation, release and the
@@ -916,6 +927,24 @@ checkers.
        21. On 32 cells (8 KiB) they are bounded at 12 cycles (``bmc``),
        which covers pops, drops, commits, clears and recoveries but not a
        release (cover step 15).
+     - The leak audit beside allocation and release on 4 cells (1 KiB):
+       free plus allocated cells equal the total, no free cell is held, and
+       neither a release nor an audit reclaim frees an uncommitted or live
+       cell. Bounded at 20 cycles, which includes the first reclaim of an
+       orphan (cover step 19).
+     - 31 s
+   * - ``dv/formal/bnl_bufmgr_cells.sby``
+     - The same cell properties on 32 cells (8 KiB) with allocation, owed
+       masks, release, recoveries and the audit. Bounded at 12 cycles, which
+       covers pops, drops, commits, clears and recoveries, but not a release
+       (the first ends at step 15), so releases and the audit rest on the
+       4-cell job.
+     - 47 s
+
+The wall times are those of one ``make formal`` run, 231 s in all, on a
+shared machine whose load average stayed near 40 on eight cores, so a run on
+two free cores should take less. The four tasks of the table job run two at
+a time, and its cover task is the longest.
 
 Both harnesses reduce the descriptor table to the last descriptor written
 per handle with the real read latency, and any answer may come back
@@ -1004,19 +1033,137 @@ No job yet proves that a handle is released once after its last owed bit
 clears, or that the crossing FIFOs lose, duplicate and reorder nothing. The
 crossing FIFOs are covered by the ``cdc_fifo_*`` stress tests instead.
 
+Hashed table
+~~~~~~~~~~~~
+
+The harness (``dv/tables/formal/bnl_hash_table_formal.sv``) issues
+operations to the engine through ``bnl_table_interlock`` in slots every
+other cycle, as the decision pipeline does. The waiting token, the other
+tables' interlocks, the scrubber's requests and the write-back action are
+free inputs, so any mix of lookups, indexed operations and scrubs is
+checked. A lookup writes back only its own key. An indexed write may write
+any key that the table does not hold in another of that key's candidate
+places, because software that writes such a key makes the duplicate itself.
+The proof starts in reset from any table of error-free code words that holds
+each key once.
+
+The ``prove`` task runs at the drop table's timing, 13 cycles from read to
+write with an interlock window of four slots. The engine takes the line of a
+write one or three cycles after a read in place of what it read, so an
+operation may issue ten or twelve cycles after an older one on the same set.
+``prove_node`` (11 cycles, three slots) and ``prove_proxy`` (9 cycles, two
+slots) take the other tables' timing from the same package constants.
+
+The sizes are cut to 3-bit keys and two sets in each bank, with a harness
+hash in place of the H3 matrices, so keys meet in every bank. Stamps, the
+current time and the forget time stay below four ticks, which still expires
+entries and wraps ages. A reset can come at any time, and the table may
+clear after it or keep its entries, as the proxy table does through a core
+reset alone. Left out are ECC errors and injection, and the cycles between
+slot issue and the table's read. The window counts slots, so that offset
+does not change which operations overlap.
+
+The property holds in every reachable state, by induction over one cycle
+(bitwuzla). The helper invariants tie every operation in flight, by its age,
+to the engine's stage registers, to its entry in the interlock window and to
+the table words it read:
+
+- no two operations within the interlock window share a set of a bank that
+  both use, and every write lands in a set that its operation read;
+- the registered line and every later stage hold the words of the sets the
+  operation read as the RAM holds them now, with the writes of the bypass
+  taken in, and no error flagged;
+- from target selection on, a lookup's target way is the only place among
+  its candidate sets that can hold its key;
+- the RAM words stay error-free, every bank's copy of the write line is the
+  same, and the pending write leaves no key twice.
+
+Three deliberate faults, each applied to a copy, were run against the
+``prove`` task: an interlock window one slot short, the late bypass taken
+out and the early bypass taken out. Each makes the induction fail: the
+short window at ``a_interlock``, the missing late bypass at the compare
+stage's ways and the missing early bypass at the registered line. From reset,
+a bounded run of the short window with the cover task's inputs reaches a
+write onto a set that a younger read has taken at step 16.
+
+The ``cover`` task narrows the inputs to lookups of one key through an empty
+table with live entries. It reaches a set read again in the first slot that
+the interlock allows, through the late bypass (step 14), a key written back
+twice (step 26), and a key inserted, removed and inserted again (step 36).
+
+The checker ``bnl_hash_table_checker`` holds the proved properties that the
+engine's ports show: ``a_unique_key`` (a lookup matches at most one way of
+its candidate sets), ``a_interlock`` (a write lands on no set that a younger
+read has taken, except through the bypass) and ``a_read_not_on_write``. It
+is bound into every table engine in the ``tables_decide_*`` tests. The
+harness proves these three in the same form, beside the stronger statement on
+the RAM contents.
+
 Protocol models
 ---------------
 
-Two Murphi models, described with their limits and results in
-``model/README.rst``, are run with ``make model`` outside CI. The discard
-model checks the duplicate-discard protocol over two LANs with loss, skew,
-eviction, wraparound and one node restart. It is explored breadth first to a
-bound of 30 rule firings and did not finish within its time limit, so it is
-not a pass. Its two variants with the plan's resynchronization rule and with
-run numbering each give the expected counterexample. The decision pipeline
-model steps the pipeline cycle by cycle with its tables, interlock and the
-admission-before-write-back order, and finished without error. Each
-counterexample of the models became a directed ``tables_decide_*`` test.
+Two Murphi models, described with their limits in ``model/README.rst``, are
+run with ``make model`` outside CI, each verifier on two threads under a
+limit of 300 s. The discard model checks the duplicate-discard protocol over
+two LANs with loss, skew, eviction, wraparound and one node restart, and the
+decision pipeline model steps the pipeline cycle by cycle with its tables,
+interlock and the admission-before-write-back order. Both are explored
+exhaustively.
+
+To finish within the limit, the discard model was cut to a 3-bit sequence
+number with a window of 1, a drop table of two sets of one way, and losses on
+one LAN at a time. Between two frames that both LANs carry, only one LAN
+loses frames. The smaller sizes keep the cases the rules are written for. A
+late copy at a distance of 2 is out of window, a run can cross half the
+space, and every insert into a full set evicts. The box treats the two LANs
+alike, so either LAN may be the one that loses, and its losses still build
+up skew against the other.
+
+The loss cut is not safe. With losses on both LANs in one stretch, which
+the variant ``BothLose`` allows, the model finds a copy delivered twice
+after a restart (see Known issues). The model's pass therefore covers
+losses on one LAN at a time only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 20 20
+
+   * - Model (``make model``)
+     - Result
+     - States
+     - Time
+   * - ``decision_pipe``
+     - no error, complete
+     - 564,015
+     - 49 s
+   * - ``prp_discard``
+     - no error, complete
+     - 112,568
+     - 13 s
+   * - ``prp_discard``, ``PlanResync``
+     - counterexample, as expected
+     - 1,412
+     - under 1 s
+   * - ``prp_discard``, ``RunNumbering``
+     - counterexample, as expected
+     - 9,872
+     - 1 s
+   * - ``prp_discard``, ``BothLose``
+     - counterexample (known issue)
+     - 29,615
+     - 1 s
+
+The figures are from one ``make model`` run with the verifiers on two
+threads, on a shared machine whose load average stayed near 50 on eight
+cores. With several threads the search order varies, so the variants' state
+counts and traces differ from run to run.
+
+The ``PlanResync`` and ``RunNumbering`` variants give their counterexamples
+at the cut size too, and are repeated by the directed tests
+``tables_decide_late_copy`` and ``tables_decide_stray_copy``. The model's
+earlier finding that one run shared by both LANs fails is repeated by
+``tables_decide_both_out``, and the ``BothLose`` counterexample by
+``tables_decide_both_lose``, which fails (see Known issues).
 
 Mutants
 -------
@@ -1289,6 +1436,22 @@ The open issues of the regression are listed below.
   the write-back bypass serves, but the write-back of such an operation comes
   at step 16 or later, also beyond the check. Neither buffer-manager proof
   is unbounded: ``abc pdr`` on the audit job did not decide within 45
+- ``tables_decide_both_lose`` fails. The discard rules let a copy through
+  twice when both LANs lose alternate frames and the window is 1, which
+  ``SEQ_WINDOW`` allows. No resynchronization run ever agrees, and when a
+  frame comes within the window behind the highest and ends both runs, the
+  late copy of a frame that a run numbered gets another wrap count. The test
+  takes the node from 0 to half the sequence space and on to 65,535, and
+  copy B of 65,534 is delivered a second time. The RTL follows the rule, so
+  this needs a change of the rule or of the limits in the specification. The
+  discard model finds it as the ``BothLose`` variant (``make model``), where
+  another search order ends with a copy discarded although its frame was
+  never delivered. The model itself holds, exhaustively, only with losses on
+  one LAN at a time (112,568 states in 13 s, and the decision pipeline model
+  564,015 states in 49 s, ``make model``).
+- The hashed-table proof leaves out ECC errors, and indexed writes of a key
+  that the table holds elsewhere. Neither buffer-manager
+  proof is unbounded: ``abc pdr`` on the audit job did not decide within 45
   minutes.
   does not yet reach that case.
 - Coverage is not in CI. Building the top-level testbench with coverage takes

@@ -1,21 +1,28 @@
-# Bounded check from any table that holds each key once. The check runs to depth
-# 12, the deepest that finishes in minutes. The cover task runs to depth 24 and
-# first reaches a second write-back of one key at step 21, beyond the check.
+# Unique keys in the hashed table with the set interlock and the write-back
+# bypass, on 3-bit keys and two sets per bank. The prove task runs at the drop
+# table's timing (13 cycles from read to write), prove_node and prove_proxy at
+# the other two tables' timing, each an induction over one cycle.
 [tasks]
-bmc
-cover
+prove: induction default
+prove_node: induction default
+prove_proxy: induction default
+cover default
 
 [options]
-bmc: mode bmc
-bmc: depth 12
+induction: mode prove
+induction: depth 1
 cover: mode cover
-cover: depth 24
+cover: depth 38
 
 [engines]
-smtbmc yices
+induction: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
-read_slang --top bnl_hash_table_formal bnl_pkg.sv bnl_secded_enc.sv bnl_secded_dec.sv bnl_ram_sp.sv bnl_h3_table_pkg.sv bnl_tables_pkg.sv bnl_hash_table.sv bnl_hash_table_formal.sv
+prove: read_slang --top bnl_hash_table_formal bnl_pkg.sv bnl_secded_enc.sv bnl_secded_dec.sv bnl_ram_sp.sv bnl_h3_table_pkg.sv bnl_tables_pkg.sv bnl_hash_table.sv bnl_table_interlock.sv bnl_hash_table_formal.sv
+prove_node: read_slang -G NodeTiming=1 --top bnl_hash_table_formal bnl_pkg.sv bnl_secded_enc.sv bnl_secded_dec.sv bnl_ram_sp.sv bnl_h3_table_pkg.sv bnl_tables_pkg.sv bnl_hash_table.sv bnl_table_interlock.sv bnl_hash_table_formal.sv
+prove_proxy: read_slang -G ProxyTiming=1 --top bnl_hash_table_formal bnl_pkg.sv bnl_secded_enc.sv bnl_secded_dec.sv bnl_ram_sp.sv bnl_h3_table_pkg.sv bnl_tables_pkg.sv bnl_hash_table.sv bnl_table_interlock.sv bnl_hash_table_formal.sv
+cover: read_slang -D TABLE_COVER_SCENARIO --top bnl_hash_table_formal bnl_pkg.sv bnl_secded_enc.sv bnl_secded_dec.sv bnl_ram_sp.sv bnl_h3_table_pkg.sv bnl_tables_pkg.sv bnl_hash_table.sv bnl_table_interlock.sv bnl_hash_table_formal.sv
 prep -top bnl_hash_table_formal
 
 [files]
@@ -26,4 +33,5 @@ prep -top bnl_hash_table_formal
 ../../../rtl/tables/bnl_h3_table_pkg.sv
 ../../../rtl/tables/bnl_tables_pkg.sv
 ../../../rtl/tables/bnl_hash_table.sv
+../../../rtl/tables/bnl_table_interlock.sv
 bnl_hash_table_formal.sv
