@@ -566,6 +566,24 @@ default build are listed in ``dv/top/tests.list``.
        stimulus that reaches ``RX_OVERFLOW``. Every frame must be counted
        as received or as an overflow, at least one overflow must be
        counted, and the traffic that follows must pass.
+   * - ``top_table_ops``
+     - One entry of each table (drop, node, proxy) is learned by traffic,
+       found by search, invalidated and written back at its index with
+       changed fields and the bits outside the entry layout set. The read
+       and the search must return the written entry at that index with the
+       unlisted bits zero. After a second invalidate the read and the search
+       must miss. Every access must end with ``done`` set, ``busy`` and
+       ``error`` clear, ``STATUS.table_busy`` clear and
+       ``TABLE_ACCESS_DONE`` raised.
+   * - ``top_trailer_tags``
+     - Frames with one and with two VLAN tags from three nodes each: valid
+       pairs, pairs with a wrong size field on both LANs (tags counted in
+       the LSDU, one too large, one too small) and pairs whose LAN A copy
+       carries LanId 0xB. Valid and wrong-LAN pairs must reach the interlink
+       once and both mismatched copies unchanged. The node entries must
+       show 12 size mismatches (SAN) and 6 wrong-LAN frames on LAN A, and
+       ``WRONG_LAN_A``, ``SIZE_MISMATCH`` and ``NO_TRAILER`` must rise by
+       12, 24 and 24 and match the model.
 
 The min and max builds run the main path both ways, an uncorrectable buffer
 word in a frame queued for both LANs (as ``top_ecc_buffer_double``) and

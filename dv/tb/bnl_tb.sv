@@ -1360,6 +1360,7 @@ module bnl_tb;
   `include "bnl_tb_traffic.svh"
   `include "bnl_tb_gaps.svh"
   `include "bnl_tb_regs.svh"
+  `include "bnl_tb_tags.svh"
 
   task automatic run_test(string name);
     case (name)
@@ -1442,6 +1443,8 @@ module bnl_tb;
       "top_regs_counters": test_regs_counters();
       "top_regs_rx_overflow": test_regs_rx_overflow();
       "top_regs_flush_held_host": test_regs_flush_held_host();
+      "top_table_ops": test_table_ops();
+      "top_trailer_tags": test_trailer_tags();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
