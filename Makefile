@@ -51,9 +51,13 @@ formal-ci:
 	  (cd $$(dirname $$job) && sby -f $$(basename $$job)); done
 	cd dv/tables/formal && sby -f bnl_hash_table.sby bmc
 
-# LINE, BRANCH AND COVER-POINT COVERAGE (outside CI, the top-level build is long)
+# LINE, BRANCH AND COVER-POINT COVERAGE
+# One model per testbench, shared by its tests. Builds and runs share one job
+# pool of COVERAGE_JOBS.
+COVERAGE_JOBS ?= $(JOBS)
+
 coverage:
-	$(PYTHON) dv/scripts/coverage.py --jobs $(JOBS)
+	$(PYTHON) dv/scripts/coverage.py --jobs $(COVERAGE_JOBS)
 
 # SYNTHESIS (outside CI)
 synth:

@@ -4,25 +4,50 @@ import collections
 import concurrent.futures
 import fnmatch
 import glob
+import itertools
+import json
 import os
+import queue
 import re
+import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 PASS_MARK = "BNL_TEST_PASS"
-TOP_LEVEL_PREFIX = ["-f", "rtl/build/default.f", "-f", "rtl/bnl_checkers.f"]
+CHECKERS = "rtl/bnl_checkers.f"
 EXCLUSIONS = os.path.join(ROOT, "dv", "coverage_exclusions.txt")
+KNOWN_FAILURES = os.path.join(ROOT, "dv", "known_failures.list")
+PLAN = os.path.join(ROOT, "doc", "verification.rst")
 TARGET = 90.0
-VERILATOR_OPTIONS = ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
-                     "-Wno-fatal"]
+
+# Toggle coverage stays off, and DFG is off because it folds the wide SECDED
+# decoders of the tables into one expression of over 100,000 lines, which the
+# C++ compiler takes minutes over.
+VERILATOR_OPTIONS = ["--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line",
+                     "--coverage-user", "-fno-dfg", "-Wno-fatal"]
+
+# Line and branch points are placed only in the design. Testbench and checker
+# files keep their cover points and covergroups.
+UNCOUNTED = ["dv/*", "rtl/*_checker.sv", "rtl/*_bind.sv"]
+
+# C++ optimization of the coverage models. The testbench's initial block, with
+# every test task inlined, becomes one coroutine of over 200,000 lines, and a
+# file that large is built without optimization.
+OPT_FAST = "-O1"
+OPT_SLOW = "-O0"
+OPT_GLOBAL = "-O1"
+LARGE_FILE = 4_000_000
 
 
+# TESTS
 def read_tests(selection):
     tests = []
     for listing in sorted(glob.glob(os.path.join(ROOT, "dv", "*", "tests.list"))):
-        unit = os.path.basename(os.path.dirname(listing))
+        folder = os.path.basename(os.path.dirname(listing))
         with open(listing) as handle:
             for number, line in enumerate(handle, 1):
                 line = line.split("#", 1)[0].strip()
@@ -35,21 +60,42 @@ def read_tests(selection):
                 if selection and not any(word in name for word in selection):
                     continue
                 extra = fields[4:]
-                tests.append(dict(unit=unit, name=name, file_list=file_list, top=top, seed=seed,
+                tests.append(dict(folder=folder, name=name, file_list=file_list, top=top,
+                                  seed=seed,
                                   plusargs=[arg for arg in extra if arg.startswith("+")],
                                   dropped=[arg for arg in extra if not arg.startswith("+")]))
     return tests
 
 
+def read_known_failures():
+    known = set()
+    if os.path.exists(KNOWN_FAILURES):
+        with open(KNOWN_FAILURES) as handle:
+            for line in handle:
+                line = line.strip()
+                if line and not line.startswith("#"):
+                    known.add(line.split()[0])
+    return known
+
+
 # BUILDS
+def design_list(folder):
+    """Build list of a top-level test folder: top, top_min and top_max pick default, min, max."""
+    if folder == "top":
+        return "rtl/build/default.f"
+    if folder.startswith("top_"):
+        return f"rtl/build/{folder[len('top_'):]}.f"
+    return None
+
+
 def build_key(test):
-    return (test["unit"] == "top", test["file_list"], test["top"])
+    return (test["folder"], test["file_list"], test["top"])
 
 
 def build_name(key):
-    top_level, file_list, top = key
+    folder, file_list, top = key
     stem = os.path.splitext(os.path.basename(file_list))[0]
-    return f"{'top_' if top_level else ''}{stem}_{top}"
+    return f"{folder}_{stem}_{top}"
 
 
 def flatten_lists(arguments, seen, repeated):
@@ -74,33 +120,157 @@ def flatten_lists(arguments, seen, repeated):
     return flat
 
 
-def build(key, build_dir, jobs):
-    top_level, file_list, top = key
-    folder = os.path.join(build_dir, "models", build_name(key))
-    os.makedirs(folder, exist_ok=True)
+class Slots:
+    """A make jobserver shared by every C++ build and every test run."""
+
+    def __init__(self, folder, jobs):
+        self.path = os.path.join(folder, "jobserver.fifo")
+        if os.path.exists(self.path):
+            os.remove(self.path)
+        os.mkfifo(self.path)
+        self.fd = os.open(self.path, os.O_RDWR)
+        os.write(self.fd, b"+" * jobs)
+
+    def take(self):
+        return os.read(self.fd, 1)
+
+    def give(self, token):
+        os.write(self.fd, token)
+
+    def makeflags(self):
+        return f" -j --jobserver-auth=fifo:{self.path}"
+
+
+class Dispatcher:
+    """Starts queued jobs by priority, each once it holds a slot."""
+
+    def __init__(self, slots):
+        self.slots = slots
+        self.queue = queue.PriorityQueue()
+        self.order = itertools.count()
+        self.thread = threading.Thread(target=self.loop, daemon=True)
+        self.thread.start()
+
+    def submit(self, priority, function, *arguments):
+        future = concurrent.futures.Future()
+        self.queue.put((priority, next(self.order), function, arguments, future))
+        return future
+
+    def loop(self):
+        while True:
+            _, _, function, arguments, future = self.queue.get()
+            token = self.slots.take()
+            threading.Thread(target=self.work, args=(token, function, arguments, future),
+                             daemon=True).start()
+
+    def work(self, token, function, arguments, future):
+        try:
+            future.set_result(function(*arguments))
+        except Exception as error:  # reported by the caller
+            future.set_exception(error)
+        finally:
+            self.slots.give(token)
+
+
+def timed(command, cpu_file):
+    """The command under /usr/bin/time, which writes its CPU seconds, children included."""
+    if not os.path.exists("/usr/bin/time"):
+        return command
+    return ["/usr/bin/time", "-f", "%U %S", "-o", cpu_file] + command
+
+
+def cpu_seconds(cpu_file):
+    try:
+        with open(cpu_file) as handle:
+            user, system = handle.read().split()[-2:]
+        return float(user) + float(system)
+    except (OSError, ValueError):
+        return 0.0
+
+
+def verilate(key, build_dir):
+    folder, file_list, top = key
+    model = os.path.join(build_dir, "models", build_name(key))
+    os.makedirs(model, exist_ok=True)
+    prefix = []
+    design = design_list(folder)
+    if design:
+        prefix = ["-f", design, "-f", CHECKERS]
+    log_path = os.path.join(model, "build.log")
     # A source named by two nested lists is read once, as every simulator reads a
     # module once.
     repeated = []
-    flat = flatten_lists((TOP_LEVEL_PREFIX if top_level else []) + ["-f", file_list], set(),
-                         repeated)
-    flat_list = os.path.join(folder, "sources.f")
+    try:
+        flat = flatten_lists(prefix + ["-f", file_list], set(), repeated)
+    except OSError as error:
+        with open(log_path, "w") as handle:
+            handle.write(f"%Error: {error}\n")
+        return dict(ok=False, log=log_path, verilate=0.0)
+    flat_list = os.path.join(model, "sources.f")
     with open(flat_list, "w") as handle:
         handle.write("\n".join(flat) + "\n")
-    sources = ["-f", flat_list]
-    command = ["verilator"] + VERILATOR_OPTIONS + sources + [
-        "--top-module", top, "-Mdir", os.path.join(folder, "obj"), "-o", "model",
-        "--build-jobs", str(jobs)]
+    control = os.path.join(model, "coverage.vlt")
+    with open(control, "w") as handle:
+        handle.write("`verilator_config\n")
+        for pattern in UNCOUNTED:
+            handle.write(f'coverage_off -file "{pattern}"\n')
+    command = ["verilator"] + VERILATOR_OPTIONS + [control, "-f", flat_list, "--top-module", top,
+                                                   "-Mdir", os.path.join(model, "obj"),
+                                                   "-o", "model"]
     started = time.time()
-    result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                            text=True, errors="replace")
-    log_path = os.path.join(folder, "build.log")
+    cpu_file = os.path.join(model, "verilate.cpu")
+    result = subprocess.run(timed(command, cpu_file), cwd=ROOT, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True, errors="replace")
     with open(log_path, "w") as handle:
         for path in repeated:
             handle.write(f"listed twice, read once: {path}\n")
         handle.write(" ".join(command) + "\n" + result.stdout)
-    binary = os.path.join(folder, "obj", "model")
-    ok = result.returncode == 0 and os.path.exists(binary)
-    return key, ok, binary, log_path, time.time() - started
+    return dict(ok=result.returncode == 0, log=log_path, verilate=time.time() - started,
+                verilate_cpu=cpu_seconds(cpu_file), obj=os.path.join(model, "obj"), top=top)
+
+
+def compile_model(state, slots):
+    obj = state["obj"]
+    # Files too large to optimize in reasonable time are built at -O0
+    large = [name for name in sorted(os.listdir(obj))
+             if name.endswith(".cpp") and os.path.getsize(os.path.join(obj, name)) > LARGE_FILE]
+    extra = os.path.join(obj, "coverage_opt.mk")
+    with open(extra, "w") as handle:
+        for name in large:
+            # The precompiled header was built at OPT_FAST and does not match
+            handle.write(f"{name[:-4]}.o: override OPT_FAST = -O0\n")
+            handle.write(f"{name[:-4]}.o: override VK_PCH_I_FAST = -include $(VK_PCH_H)\n")
+    command = ["make", "-f", f"V{state['top']}.mk", "-f", "coverage_opt.mk",
+               f"OPT_FAST={OPT_FAST}", f"OPT_SLOW={OPT_SLOW}", f"OPT_GLOBAL={OPT_GLOBAL}"]
+    # Every model is built with the same options, so the Verilator runtime built for
+    # one is copied into the others. The copies are newer than the model's makefile,
+    # so make keeps them.
+    runtime = os.path.join(os.path.dirname(os.path.dirname(os.path.dirname(obj))), "runtime")
+    os.makedirs(runtime, exist_ok=True)
+    for name in glob.glob1(runtime, "*.o"):
+        shutil.copy(os.path.join(runtime, name), os.path.join(obj, name))
+
+    # The caller's slot is make's first job, and make takes more from the pool.
+    env = dict(os.environ, MAKEFLAGS=slots.makeflags())
+    started = time.time()
+    cpu_file = os.path.join(obj, "compile.cpu")
+    result = subprocess.run(timed(command, cpu_file), cwd=obj, env=env, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True, errors="replace")
+    state["compile_cpu"] = cpu_seconds(cpu_file)
+    if result.returncode == 0:
+        for name in glob.glob(os.path.join(obj, "verilated*.o")):
+            target = os.path.join(runtime, os.path.basename(name))
+            if not os.path.exists(target):
+                shutil.copy(name, target + ".part")
+                os.replace(target + ".part", target)
+    with open(state["log"], "a") as handle:
+        handle.write(" ".join(command) + "\n" + result.stdout)
+    state["compile"] = time.time() - started
+    state["large"] = large
+    binary = os.path.join(obj, "model")
+    state["ok"] = result.returncode == 0 and os.path.exists(binary)
+    state["binary"] = binary
+    return state
 
 
 def last_error(log_path):
@@ -120,16 +290,20 @@ def run(test, binary, build_dir, timeout):
     command = [binary, f"+verilator+seed+{test['seed']}", f"+verilator+coverage+file+{data}",
                f"+bnl_out_dir={folder}"] + test["plusargs"]
     started = time.time()
+    # The test runs in a session of its own, so that a time-out stops the model
+    # and not only the timing wrapper.
+    process = subprocess.Popen(timed(command, os.path.join(folder, "run.cpu")), cwd=ROOT,
+                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               errors="replace", start_new_session=True)
     try:
-        result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE,
-                                stderr=subprocess.STDOUT, text=True, errors="replace",
-                                timeout=timeout)
-        output, code = result.stdout, result.returncode
-        verdict = None
-    except subprocess.TimeoutExpired as expired:
-        output = expired.stdout if isinstance(expired.stdout, str) else ""
+        output, _ = process.communicate(timeout=timeout)
+        code, verdict = process.returncode, None
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
         output += f"\nwall-clock limit of {timeout} s reached\n"
         code, verdict = -1, "TIMEOUT"
+    seconds = time.time() - started
     log_path = os.path.join(folder, "run.log")
     with open(log_path, "w") as handle:
         handle.write(" ".join(command) + "\n" + output)
@@ -138,7 +312,10 @@ def run(test, binary, build_dir, timeout):
         verdict = "PASS" if passed else "FAIL"
     if verdict == "PASS" and not os.path.exists(data):
         verdict = "NO DATA"
-    return test, verdict, data, log_path, time.time() - started
+    test["span"] = (started, started + seconds)
+    test["cpu"] = cpu_seconds(os.path.join(folder, "run.cpu"))
+    print(f"{verdict:12s} {test['name']:44s} {seconds:7.1f} s", flush=True)
+    return test, verdict, data, log_path, seconds
 
 
 def run_failure(log_path):
@@ -154,20 +331,31 @@ def read_points(path):
     """Points of a merged data file, summed over instances."""
     points = collections.Counter()
     pattern = re.compile(r"^C '(.*)' (\d+)$")
+    unparsed = 0
     with open(path, errors="replace") as handle:
         for line in handle:
-            match = pattern.match(line.rstrip("\n"))
+            line = line.rstrip("\n")
+            if not line.startswith("C "):
+                continue
+            match = pattern.match(line)
             if not match:
+                unparsed += 1
                 continue
             fields = {}
             for item in match.group(1).split("\x01"):
                 if "\x02" in item:
                     name, value = item.split("\x02", 1)
                     fields[name] = value
+            kind = fields.get("t", "")
             span = fields.get("S", fields.get("l", "0"))
-            key = (fields.get("f", ""), int(fields.get("l", "0")), fields.get("n", ""),
-                   fields.get("t", ""), fields.get("o", ""), span)
+            comment = fields.get("o", "")
+            if kind == "covergroup":
+                comment = fields.get("h", "")
+            key = (fields.get("f", ""), int(fields.get("l", "0")), fields.get("n", ""), kind,
+                   comment, span)
             points[key] += int(match.group(2))
+    if unparsed:
+        sys.exit(f"{path}: {unparsed} coverage lines could not be read")
     return points
 
 
@@ -212,18 +400,20 @@ def relative(path):
 
 
 def summarize(points, rules):
-    """Line, branch and cover-point counts per RTL file."""
+    """Line and branch points per RTL file, and the cover points by name."""
     line_hits = collections.defaultdict(dict)
-    branches = collections.defaultdict(lambda: [0, 0])
-    covers = []
+    branches = collections.defaultdict(list)
+    covers = collections.Counter()
     for (path, line, _, kind, comment, span), count in points.items():
         path = relative(path)
         if kind == "user":
-            covers.append((path, line, comment, count))
+            name = comment if comment and comment != "cover" else f"{path}:{line}"
+            covers[(name, path)] += count
             continue
-        if not path.startswith("rtl/"):
+        if kind == "covergroup":
+            covers[(comment, path)] += count
             continue
-        if kind not in ("line", "branch"):
+        if not path.startswith("rtl/") or kind not in ("line", "branch"):
             continue
         lines = expand_span(span) or {line}
         if excluded(rules, path, lines):
@@ -234,13 +424,15 @@ def summarize(points, rules):
         # Decisions of if and ?: are branch points of their own, and case items are
         # counted from their line points, which have no branch point.
         if kind == "branch" or comment == "case":
-            branches[path][0] += 1
-            branches[path][1] += count > 0
+            branches[path].append((line, comment, count > 0))
     files = {}
     for path in set(line_hits) | set(branches):
         hits = line_hits.get(path, {})
+        taken = branches.get(path, [])
         files[path] = dict(lines=len(hits), lines_hit=sum(hits.values()),
-                           branches=branches[path][0], branches_hit=branches[path][1])
+                           missed_lines=sorted(n for n, hit in hits.items() if not hit),
+                           branches=len(taken), branches_hit=sum(hit for _, _, hit in taken),
+                           missed_branches=sorted((n, c) for n, c, hit in taken if not hit))
     return files, covers
 
 
@@ -253,7 +445,29 @@ def unit_of(path):
     return parts[1] if len(parts) > 2 else parts[0]
 
 
-def report(files, covers, out):
+def ranges(numbers):
+    out = []
+    for number in numbers:
+        if out and number == out[-1][1] + 1:
+            out[-1][1] = number
+        else:
+            out.append([number, number])
+    return ",".join(f"{a}" if a == b else f"{a}-{b}" for a, b in out)
+
+
+def plan_names():
+    """Cover point names given in the test plan's Cover points section."""
+    if not os.path.exists(PLAN):
+        return None
+    with open(PLAN) as handle:
+        text = handle.read()
+    match = re.search(r"^Cover points\n-+\n(.*?)(?=^\S[^\n]*\n[-=]+\n)", text, re.M | re.S)
+    if not match:
+        return None
+    return sorted(set(re.findall(r"``((?:c|cg)_[A-Za-z0-9_.]+)``", match.group(1))))
+
+
+def report(files, covers, out, uncovered_dir):
     units = collections.defaultdict(lambda: [0, 0, 0, 0])
     for path, item in files.items():
         totals = units[unit_of(path)]
@@ -261,16 +475,25 @@ def report(files, covers, out):
         totals[1] += item["lines_hit"]
         totals[2] += item["branches"]
         totals[3] += item["branches_hit"]
+    below = []
     out.append(f"{'unit':10s} {'lines':>15s} {'line %':>7s} {'branches':>15s} {'branch %':>8s}")
     grand = [0, 0, 0, 0]
     for unit in sorted(units):
         lines, lines_hit, branch_total, branch_hit = units[unit]
         grand = [a + b for a, b in zip(grand, units[unit])]
-        out.append(f"{unit:10s} {lines_hit:7d}/{lines:<7d} {percent(lines_hit, lines):6.1f}% "
-                   f"{branch_hit:7d}/{branch_total:<7d} {percent(branch_hit, branch_total):7.1f}%")
+        line_percent = percent(lines_hit, lines)
+        branch_percent = percent(branch_hit, branch_total)
+        mark = ""
+        if line_percent < TARGET or branch_percent < TARGET:
+            below.append(unit)
+            mark = "  below target"
+        out.append(f"{unit:10s} {lines_hit:7d}/{lines:<7d} {line_percent:6.1f}% "
+                   f"{branch_hit:7d}/{branch_total:<7d} {branch_percent:7.1f}%{mark}")
     line_percent = percent(grand[1], grand[0])
     branch_percent = percent(grand[3], grand[2])
-    out.append(f"{'total':10s} {grand[1]:7d}/{grand[0]:<7d} {line_percent:6.1f}% "
+    if line_percent < TARGET or branch_percent < TARGET:
+        below.append("block")
+    out.append(f"{'block':10s} {grand[1]:7d}/{grand[0]:<7d} {line_percent:6.1f}% "
                f"{grand[3]:7d}/{grand[2]:<7d} {branch_percent:7.1f}%")
     out.append("")
     out.append(f"{'file':52s} {'line %':>7s} {'branch %':>8s}")
@@ -278,17 +501,39 @@ def report(files, covers, out):
         item = files[path]
         out.append(f"{path:52s} {percent(item['lines_hit'], item['lines']):6.1f}% "
                    f"{percent(item['branches_hit'], item['branches']):7.1f}%")
-    cover_state = collections.defaultdict(int)
-    for path, line, comment, count in covers:
-        cover_state[(path, line, comment)] += count
-    missed = sorted(key for key, count in cover_state.items() if count == 0)
+
+    # Uncovered lines and branches, one file per unit
+    os.makedirs(uncovered_dir, exist_ok=True)
+    for unit in sorted(units):
+        with open(os.path.join(uncovered_dir, f"{unit}.txt"), "w") as handle:
+            for path in sorted(p for p in files if unit_of(p) == unit):
+                item = files[path]
+                if item["missed_lines"]:
+                    handle.write(f"{path} lines {ranges(item['missed_lines'])}\n")
+                for number, comment in item["missed_branches"]:
+                    handle.write(f"{path}:{number} branch {comment}\n")
+
+    # Cover points by name
     out.append("")
-    out.append(f"cover points hit: {len(cover_state) - len(missed)} of {len(cover_state)}")
-    for path, line, comment in missed:
-        out.append(f"    never hit: {path}:{line} {comment}")
-    return line_percent, branch_percent, len(missed)
+    missed = sorted(key for key, count in covers.items() if count == 0)
+    out.append(f"cover points hit: {len(covers) - len(missed)} of {len(covers)}")
+    for (name, path), count in sorted(covers.items()):
+        out.append(f"    {'hit' if count else 'MISSED':6s} {count:9d}  {name}  ({path})")
+    absent = []
+    names = plan_names()
+    if names is None:
+        out.append("test plan: no Cover points section with named points found")
+        absent.append("(test plan section)")
+    else:
+        for name in names:
+            if not any(point == name or point.startswith(name + ".") for point, _ in covers):
+                absent.append(name)
+        for name in absent:
+            out.append(f"    ABSENT {name}: named in the test plan, not in the coverage data")
+    return line_percent, branch_percent, below, missed, absent
 
 
+# MAIN
 def main():
     parser = argparse.ArgumentParser(
         description="Line, branch and cover-point coverage of the RTL over every test of "
@@ -307,80 +552,125 @@ def main():
     arguments = parser.parse_args()
     build_dir = os.path.abspath(arguments.build)
     os.makedirs(build_dir, exist_ok=True)
+    uncovered_dir = os.path.join(build_dir, "uncovered")
+    started = time.time()
 
     if arguments.summarize:
         out = []
         files, covers = summarize(read_points(arguments.summarize), read_exclusions())
-        line_percent, branch_percent, missed = report(files, covers, out)
+        _, _, below, missed, absent = report(files, covers, out, uncovered_dir)
         print("\n".join(out))
-        met = line_percent >= TARGET and branch_percent >= TARGET
-        sys.exit(0 if met and not missed else 1)
+        sys.exit(0 if not below and not missed and not absent else 1)
 
     tests = read_tests(arguments.select)
     if not tests:
         sys.exit("no tests selected")
+    known = read_known_failures()
     rules = read_exclusions()
-    keys = sorted({build_key(test) for test in tests})
+    # Top-level testbenches first, because they take longest to build
+    keys = sorted({build_key(test) for test in tests},
+                  key=lambda key: (design_list(key[0]) is None, key))
+    slots = Slots(build_dir, arguments.jobs)
     out = []
 
-    # Build every model and the whole design, and run each test once its model is built
-    whole_key = (False, "rtl/build/default.f", "bnl_top")
-    binaries = {}
-    build_errors = {}
+    # Verilate every testbench, compile each model through the shared slots, and run
+    # each test as soon as its model is built.
+    states = {}
     results = []
-    build_jobs = max(1, arguments.jobs // 2)
-    builders = concurrent.futures.ThreadPoolExecutor(max(1, arguments.jobs // build_jobs))
-    with builders, concurrent.futures.ThreadPoolExecutor(arguments.jobs) as pool:
-        builds = []
-        runs = []
-        for key in keys + [whole_key]:
-            binary = os.path.join(build_dir, "models", build_name(key), "obj", "model")
-            if arguments.reuse and os.path.exists(binary):
-                binaries[key] = binary
-            else:
-                builds.append(builders.submit(build, key, build_dir, build_jobs))
-        for key in binaries:
-            runs += [pool.submit(run, test, binaries[key], build_dir, arguments.timeout)
-                     for test in tests if build_key(test) == key]
-        for future in concurrent.futures.as_completed(builds):
-            key, ok, binary, log_path, seconds = future.result()
-            print(f"{'BUILT' if ok else 'BUILD ERROR':12s} {build_name(key):40s} "
-                  f"{seconds:7.1f} s", flush=True)
-            if ok:
-                binaries[key] = binary
-                runs += [pool.submit(run, test, binary, build_dir, arguments.timeout)
-                         for test in tests if build_key(test) == key]
-            else:
-                build_errors[key] = (log_path, last_error(log_path))
-        for future in concurrent.futures.as_completed(runs):
-            test, verdict, data, log_path, seconds = future.result()
-            print(f"{verdict:12s} {test['name']:40s} {seconds:7.1f} s", flush=True)
-            results.append((test, verdict, data, log_path))
-    for test in tests:
-        if build_key(test) in build_errors:
-            results.append((test, "BUILD ERROR", "", build_errors[build_key(test)][0]))
+    phase = dict(verilate=[None, None], compile=[None, None], run=[None, None])
 
-    # The whole design is also run for no time, so that a file that no test reaches still
-    # counts with all its lines at zero.
-    whole_data = os.path.join(build_dir, "runs", "whole_design.dat")
-    sources = []
-    if whole_key in binaries:
-        os.makedirs(os.path.dirname(whole_data), exist_ok=True)
-        subprocess.run([binaries[whole_key], f"+verilator+coverage+file+{whole_data}"],
-                       cwd=ROOT, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
-                       timeout=600)
-    if os.path.exists(whole_data):
-        sources.append(whole_data)
-    else:
-        out.append("whole design: no coverage data, so files that no test reaches are missing "
-                   "from the totals")
+    def mark(name, begin, end):
+        first, last = phase[name]
+        phase[name] = [begin if first is None else min(first, begin),
+                       end if last is None else max(last, end)]
+
+    # Every testbench is verilated first. Its C++ build and then its tests follow,
+    # the top level ahead of the units and the longest tests of the last run first,
+    # all through one pool of slots.
+    durations_path = os.path.join(build_dir, "durations.json")
+    durations = {}
+    if os.path.exists(durations_path):
+        with open(durations_path) as handle:
+            durations = json.load(handle)
+    dispatcher = Dispatcher(slots)
+    lock = threading.Lock()
+    runs = []
+
+    def rank(key):
+        return 0 if design_list(key[0]) else 1
+
+    def queue_runs(key):
+        for test in tests:
+            if build_key(test) == key:
+                expected = durations.get(test["name"], 600.0 if rank(key) == 0 else 60.0)
+                future = dispatcher.submit((2, -expected), run, test, states[key]["binary"],
+                                           build_dir, arguments.timeout)
+                with lock:
+                    runs.append(future)
+
+    def build_and_queue(key):
+        token = slots.take()
+        begin = time.time()
+        try:
+            state = compile_model(states[key], slots)
+        finally:
+            slots.give(token)
+        with lock:
+            mark("compile", begin, time.time())
+        print(f"{'BUILT' if state['ok'] else 'BUILD ERROR':12s} {build_name(key):44s} "
+              f"verilate {state['verilate']:6.1f} s, C++ {state['compile']:7.1f} s"
+              + (f" ({len(state['large'])} large files at -O0)" if state["large"] else ""),
+              flush=True)
+        if state["ok"]:
+            queue_runs(key)
+        return state
+
+    verilating = {}
+    for key in keys:
+        binary = os.path.join(build_dir, "models", build_name(key), "obj", "model")
+        if arguments.reuse and os.path.exists(binary):
+            states[key] = dict(ok=True, binary=binary, verilate=0.0, compile=0.0, large=[],
+                               log=os.path.join(os.path.dirname(os.path.dirname(binary)),
+                                                "build.log"))
+        else:
+            verilating[key] = (dispatcher.submit((rank(key), 0), verilate, key, build_dir),
+                               time.time())
+    for key, (future, begin) in verilating.items():
+        states[key] = future.result()
+        mark("verilate", begin, time.time())
+        if not states[key]["ok"]:
+            print(f"{'BUILD ERROR':12s} {build_name(key):44s} verilate "
+                  f"{states[key]['verilate']:7.1f} s", flush=True)
+    # At most two C++ builds run at once, in order, so that the top-level model's
+    # make gets most of the slots. Each make holds one slot of its own and takes more
+    # from the pool, and a third make would mostly hold slots idle.
+    with concurrent.futures.ThreadPoolExecutor(2) as builders:
+        compiling = []
+        for key in keys:
+            if key in verilating and states[key]["ok"]:
+                compiling.append(builders.submit(build_and_queue, key))
+            elif key not in verilating:
+                queue_runs(key)
+        for future in compiling:
+            future.result()
+    for future in list(runs):
+        test, verdict, data, log_path, seconds = future.result()
+        mark("run", *test["span"])
+        results.append((test, verdict, data, log_path, seconds))
+    durations.update({test["name"]: seconds for test, _, _, _, seconds in results})
+    with open(durations_path, "w") as handle:
+        json.dump(durations, handle, indent=1, sort_keys=True)
+    for test in tests:
+        if not states[build_key(test)]["ok"]:
+            results.append((test, "BUILD ERROR", "", states[build_key(test)]["log"], 0.0))
 
     # Merge the passing runs
-    passing = [data for _, verdict, data, _ in results if verdict == "PASS"]
+    merge_started = time.time()
+    passing = [data for _, verdict, data, _, _ in results if verdict == "PASS"]
     merged = os.path.join(build_dir, "merged.dat")
     if not passing:
         sys.exit("no test passed under Verilator, so there is no coverage to report")
-    merge = subprocess.run(["verilator_coverage", "-write", merged] + sources + passing,
+    merge = subprocess.run(["verilator_coverage", "-write", merged] + passing,
                            cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     if merge.returncode != 0 or not os.path.exists(merged):
         sys.exit("merging the coverage data failed:\n" + merge.stdout)
@@ -388,30 +678,58 @@ def main():
                     merged], cwd=ROOT, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
 
     # Report
-    failed = [(test, verdict, log_path) for test, verdict, _, log_path in results
+    failed = [(test, verdict, log_path) for test, verdict, _, log_path, _ in results
               if verdict != "PASS"]
+    unexpected = [item for item in failed if item[0]["name"] not in known]
     out.append(f"tests passing under Verilator: {len(passing)} of {len(tests)}")
     for test, verdict, log_path in sorted(failed, key=lambda item: item[0]["name"]):
-        reason = (build_errors[build_key(test)][1] if verdict == "BUILD ERROR"
-                  else run_failure(log_path))
-        out.append(f"    {verdict:12s} {test['name']}: {reason}")
+        reason = (last_error(log_path) if verdict == "BUILD ERROR" else run_failure(log_path))
+        listed = " (known failure)" if test["name"] in known else ""
+        out.append(f"    {verdict:12s} {test['name']}{listed}: {reason}")
     for test in tests:
         if test["dropped"]:
             out.append(f"    options not applied under Verilator in {test['name']}: "
                        f"{' '.join(test['dropped'])}")
+    if not any(design_list(key[0]) for key in keys):
+        out.append("no top-level testbench selected, so files that no unit testbench builds "
+                   "are missing from the totals")
     out.append("")
     files, covers = summarize(read_points(merged), rules)
-    line_percent, branch_percent, missed = report(files, covers, out)
+    line_percent, branch_percent, below, missed, absent = report(files, covers, out,
+                                                                 uncovered_dir)
     out.append("")
-    out.append(f"target {TARGET:.0f}% of lines and branches: line {line_percent:.1f}%, "
-               f"branch {branch_percent:.1f}%")
+    out.append(f"target {TARGET:.0f}% of lines and branches for the block and every unit: "
+               f"block line {line_percent:.1f}%, branch {branch_percent:.1f}%"
+               + (f", below target: {', '.join(below)}" if below else ""))
+    out.append(f"uncovered lines and branches per unit: {os.path.relpath(uncovered_dir, ROOT)}")
+
+    # Time spent
+    merge_seconds = time.time() - merge_started
+    out.append("")
+    out.append(f"wall time with {arguments.jobs} jobs: {time.time() - started:.0f} s")
+    cpu = dict(verilate=sum(state.get("verilate_cpu", 0.0) for state in states.values()),
+               compile=sum(state.get("compile_cpu", 0.0) for state in states.values()),
+               run=sum(test.get("cpu", 0.0) for test, _, _, _, _ in results))
+    for name in ("verilate", "compile", "run"):
+        first, last = phase[name]
+        span = (last - first) if first is not None else 0.0
+        out.append(f"    {name:9s} {span:7.0f} s from the first start to the last end, "
+                   f"{cpu[name]:7.0f} CPU seconds")
+    out.append(f"    {'merge':9s} {merge_seconds:7.0f} s")
+    for key in keys:
+        state = states[key]
+        out.append(f"    {build_name(key):44s} verilate {state.get('verilate', 0.0):6.1f} s, "
+                   f"C++ {state.get('compile', 0.0):7.1f} s ({state.get('compile_cpu', 0.0):.0f}"
+                   " CPU seconds)")
+    longest = sorted(results, key=lambda item: -item[4])[:5]
+    out.append("    longest runs: " + ", ".join(f"{test['name']} {seconds:.0f} s"
+                                                for test, _, _, _, seconds in longest))
     text = "\n".join(out)
     print(text)
-    if arguments.report:
-        with open(arguments.report, "w") as handle:
-            handle.write(text + "\n")
-    met = line_percent >= TARGET and branch_percent >= TARGET
-    sys.exit(0 if met and not failed and not missed else 1)
+    with open(arguments.report or os.path.join(build_dir, "report.txt"), "w") as handle:
+        handle.write(text + "\n")
+    ok = not below and not unexpected and not missed and not absent
+    sys.exit(0 if ok else 1)
 
 
 if __name__ == "__main__":
