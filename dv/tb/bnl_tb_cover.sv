@@ -1,0 +1,439 @@
+// Cover points of the test plan, bound into the top level.
+module bnl_tb_cover
+  import bnl_pkg::*;
+  import bnl_tables_pkg::ResyncCount;
+(
+    input logic clk_core,
+    input logic rst_core,
+    input logic rst_bus,
+
+    // XGMII PINS
+    input logic [NumXgmii-1:0] port_clk,
+    input logic [NumXgmii-1:0] port_rst,
+    input logic [NumXgmii-1:0][DataW-1:0] port_rxd,
+    input logic [NumXgmii-1:0][XgmiiCtlW-1:0] port_rxc,
+    input logic [NumXgmii-1:0][DataW-1:0] port_txd,
+    input logic [NumXgmii-1:0][XgmiiCtlW-1:0] port_txc,
+
+    // HOST AND REGISTER BUSES
+    input logic host_in_valid,
+    input logic host_in_ready,
+    input logic host_in_last,
+    input logic host_out_valid,
+    input logic host_out_ready,
+    input logic host_out_last,
+    input logic axil_aw_taken,
+    input logic axil_ar_taken,
+
+    // EVENTS AND CONFIGURATION
+    input logic [MibCount-1:0] mib_inc,
+    input logic [ NumIrqs-1:0] irq_cause,
+    input logic                commit,
+
+    // FRAME RECORDS
+    input logic       rec_valid,
+    input logic       rec_ready,
+    input frame_rec_t rec,
+
+    // NODE STAGE OF THE DECISION PIPELINE
+    input logic            node_frame,
+    input logic            node_part,
+    input logic            node_known,
+    input logic            node_in_window,
+    input logic            node_ahead_high,
+    input logic            node_below_high,
+    input logic [1:0]      node_agrees,
+    input logic            node_lane,
+    input logic [1:0][1:0] node_agree_count,
+
+    // HASHED TABLES, AT THE TARGET-WAY STAGE
+    input logic            drop_lookup,
+    input logic            drop_hit,
+    input logic [3:0][2:0] drop_free_count,  // free ways per bank
+    input logic            node_lookup,
+    input logic            node_hit,
+    input logic [3:0][2:0] node_free_count,
+    input logic            proxy_lookup,
+    input logic            proxy_hit,
+    input logic [3:0][2:0] proxy_free_count,
+
+    // TABLE ACCESS
+    input logic      mgmt_table_valid,
+    input logic      mgmt_table_ready,
+    input table_e    mgmt_table_tbl,
+    input table_op_e mgmt_table_op,
+    input logic      sup_table_valid,
+    input logic      sup_table_ready,
+    input table_e    sup_table_tbl,
+    input table_op_e sup_table_op,
+
+    // QUEUE SCHEDULERS, ONE PER EGRESS PORT
+    input logic [NumPorts-1:0] sched_take,
+    input logic [NumPorts-1:0] sched_strict
+);
+
+  localparam int BoxBase = NumPorts * MibPerPort;
+  localparam logic [7:0] XgmiiStart = 8'hFB;
+  localparam logic [7:0] XgmiiTerminate = 8'hFD;
+
+  function automatic logic box_event(logic [MibCount-1:0] inc, mib_box_e id);
+    return inc[BoxBase+int'(id)];
+  endfunction
+
+  function automatic logic port_event(logic [MibCount-1:0] inc, int port, int id);
+    return inc[port*MibPerPort+id];
+  endfunction
+
+  // FRAMES OPEN AT THE PINS
+  logic [NumXgmii-1:0] rx_start_lane0;
+  logic [NumXgmii-1:0] rx_start_lane4;
+  logic [NumXgmii-1:0] tx_start_lane0;
+  logic [NumXgmii-1:0] tx_start_lane4;
+  logic [NumXgmii-1:0] rx_open;
+  logic [NumXgmii-1:0] tx_open;
+  logic [NumXgmii-1:0] port_rose;
+
+  for (genvar p = 0; p < NumXgmii; p++) begin : g_pins
+    logic rx_end;
+    logic tx_end;
+
+    assign rx_start_lane0[p] = port_rxc[p][0] && port_rxd[p][7:0] == XgmiiStart;
+    assign rx_start_lane4[p] = port_rxc[p][4] && port_rxd[p][39:32] == XgmiiStart;
+    assign tx_start_lane0[p] = port_txc[p][0] && port_txd[p][7:0] == XgmiiStart;
+    assign tx_start_lane4[p] = port_txc[p][4] && port_txd[p][39:32] == XgmiiStart;
+
+    always_comb begin
+      rx_end = 1'b0;
+      tx_end = 1'b0;
+      for (int lane = 0; lane < XgmiiCtlW; lane++) begin
+        rx_end |= port_rxc[p][lane] && port_rxd[p][8*lane+:8] == XgmiiTerminate;
+        tx_end |= port_txc[p][lane] && port_txd[p][8*lane+:8] == XgmiiTerminate;
+      end
+    end
+
+    // A frame open when the port reset rises is still seen as open in the
+    // reset's first cycle, so the tracking clears from the second.
+    logic rst_q;
+
+    always_ff @(posedge port_clk[p]) begin
+      rst_q <= port_rst[p];
+      if (port_rst[p] && rst_q) begin
+        rx_open[p] <= 1'b0;
+        tx_open[p] <= 1'b0;
+      end else begin
+        if (rx_start_lane0[p] || rx_start_lane4[p]) rx_open[p] <= 1'b1;
+        else if (rx_end) rx_open[p] <= 1'b0;
+        if (tx_start_lane0[p] || tx_start_lane4[p]) tx_open[p] <= 1'b1;
+        else if (tx_end) tx_open[p] <= 1'b0;
+      end
+    end
+
+    assign port_rose[p] = port_rst[p] && !rst_q;
+
+    c_rx_start_lane0 :
+    cover property (@(posedge port_clk[p]) rx_start_lane0[p]);
+    c_rx_start_lane4 :
+    cover property (@(posedge port_clk[p]) rx_start_lane4[p]);
+    c_tx_start_lane0 :
+    cover property (@(posedge port_clk[p]) tx_start_lane0[p]);
+    c_tx_start_lane4 :
+    cover property (@(posedge port_clk[p]) tx_start_lane4[p]);
+  end
+
+  // HOST FRAMES OPEN
+  logic host_in_open;
+  logic host_out_open;
+
+  always_ff @(posedge clk_core) begin
+    if (host_in_valid && host_in_ready) host_in_open <= !host_in_last;
+    if (host_out_valid && host_out_ready) host_out_open <= !host_out_last;
+    if (rst_bus || rst_core) begin
+      host_in_open  <= 1'b0;
+      host_out_open <= 1'b0;
+    end
+  end
+
+  // RESETS ALONE IN MID-FRAME
+  logic [4:0] resets;
+  logic [4:0] resets_q;
+  logic [4:0] rose;
+  logic [4:0] fell;
+  logic alone;
+
+  assign resets = {rst_bus, rst_core, port_rst};
+  assign rose   = resets & ~resets_q;
+  assign fell   = ~resets & resets_q;
+  assign alone  = $onehot(resets);
+
+  always_ff @(posedge clk_core) resets_q <= resets;
+
+  c_reset_lan_a_rx :
+  cover property (@(posedge port_clk[0]) alone && port_rose[0] && rx_open[0]);
+  c_reset_lan_a_tx :
+  cover property (@(posedge port_clk[0]) alone && port_rose[0] && tx_open[0]);
+  c_reset_lan_b_rx :
+  cover property (@(posedge port_clk[1]) alone && port_rose[1] && rx_open[1]);
+  c_reset_lan_b_tx :
+  cover property (@(posedge port_clk[1]) alone && port_rose[1] && tx_open[1]);
+  c_reset_interlink_rx :
+  cover property (@(posedge port_clk[2]) alone && port_rose[2] && rx_open[2]);
+  c_reset_interlink_tx :
+  cover property (@(posedge port_clk[2]) alone && port_rose[2] && tx_open[2]);
+  c_reset_core_rx :
+  cover property (@(posedge clk_core) alone && rose[3] && rx_open != '0);
+  c_reset_core_tx :
+  cover property (@(posedge clk_core) alone && rose[3] && tx_open != '0);
+  c_reset_bus_host_in :
+  cover property (@(posedge clk_core) alone && rose[4] && host_in_open);
+  c_reset_bus_host_out :
+  cover property (@(posedge clk_core) alone && rose[4] && host_out_open);
+
+  // A register access taken in the first core cycle after a core or bus reset.
+  c_access_after_core_reset :
+  cover property (@(posedge clk_core) resets == '0 && fell[3] && (axil_aw_taken || axil_ar_taken));
+  c_access_after_bus_reset :
+  cover property (@(posedge clk_core) resets == '0 && fell[4] && (axil_aw_taken || axil_ar_taken));
+
+  // DUPLICATE DISCARD
+  logic rec_taken;
+  logic rec_lan;
+  logic last_lan;
+  port_e last_src;
+  logic [MacW-1:0] last_mac;
+  logic [SeqW-1:0] last_seq;
+
+  assign rec_taken = rec_valid && rec_ready;
+  assign rec_lan   = rec.src == PORT_LAN_A || rec.src == PORT_LAN_B;
+
+  always_ff @(posedge clk_core) begin
+    last_lan <= rec_taken && rec_lan && rec.parse.trailer_valid;
+    last_src <= rec.src;
+    last_mac <= rec.parse.src_mac;
+    last_seq <= rec.parse.seq;
+  end
+
+  c_copy_a_first :
+  cover property (@(posedge clk_core) box_event(mib_inc, MIB_DUP_DISCARD_B));
+  c_copy_b_first :
+  cover property (@(posedge clk_core) box_event(mib_inc, MIB_DUP_DISCARD_A));
+  c_copies_consecutive :
+  cover property (@(posedge clk_core) disable iff (rst_core)
+      last_lan && rec_taken && rec_lan && rec.src != last_src
+      && rec.parse.src_mac == last_mac && rec.parse.seq == last_seq);
+  c_same_lan_repeat :
+  cover property (@(posedge clk_core) box_event(mib_inc, MIB_SAME_LAN_REPEAT));
+
+  // SEQUENCE WINDOW
+  logic seq_wrapped;
+  logic resync_done;
+
+  assign seq_wrapped = node_frame && node_part && node_known && node_in_window
+      && node_ahead_high && node_below_high;
+  assign resync_done = node_frame && node_part && node_known && !node_in_window
+      && node_agrees[node_lane] && node_agree_count[node_lane] == 2'(ResyncCount - 1);
+
+  c_seq_wrap :
+  cover property (@(posedge clk_core) disable iff (rst_core) seq_wrapped);
+  c_out_of_window :
+  cover property (@(posedge clk_core) box_event(mib_inc, MIB_OUT_OF_WINDOW));
+  c_resync_done :
+  cover property (@(posedge clk_core) disable iff (rst_core) resync_done);
+
+  // TABLE INSERTS
+  c_drop_eviction :
+  cover property (@(posedge clk_core) box_event(mib_inc, MIB_DROP_EVICTIONS));
+  c_node_eviction :
+  cover property (@(posedge clk_core) box_event(mib_inc, MIB_NODE_EVICTIONS));
+  c_proxy_eviction :
+  cover property (@(posedge clk_core) box_event(mib_inc, MIB_PROXY_EVICTIONS));
+
+  covergroup cg_insert_free_ways with function sample (int tbl, int free_ways);
+    cp_table: coverpoint tbl {bins drop = {0}; bins node = {1}; bins proxy = {2};}
+    cp_free_ways: coverpoint free_ways {
+      bins none = {0}; bins one = {1}; bins two = {2}; bins three = {3}; bins four = {4};
+    }
+    insert_free_ways : cross cp_table, cp_free_ways;
+  endgroup
+
+  cg_insert_free_ways insert_free_ways = new();
+
+  logic [2:0] lookup_miss;
+  logic [2:0][3:0][2:0] free_count;
+
+  assign lookup_miss = {
+    proxy_lookup && !proxy_hit, node_lookup && !node_hit, drop_lookup && !drop_hit
+  };
+  assign free_count = {proxy_free_count, node_free_count, drop_free_count};
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core) begin
+      for (int t = 0; t < 3; t++) begin
+        int most;
+        most = 0;
+        for (int b = 0; b < 4; b++) begin
+          if (int'(free_count[t][b]) > most) most = int'(free_count[t][b]);
+        end
+        if (lookup_miss[t]) insert_free_ways.sample(t, most);
+      end
+    end
+  end
+
+  // TRAILERS AND TAGS
+  covergroup cg_trailer_tags with function sample (int kind, int tags);
+    cp_kind: coverpoint kind {
+      bins trailer_valid = {0}; bins size_mismatch = {1}; bins wrong_lan = {2};
+    }
+    cp_tags: coverpoint tags {bins untagged = {0}; bins one_tag = {1}; bins two_tags = {2};}
+    trailer_tags : cross cp_kind, cp_tags;
+  endgroup
+
+  cg_trailer_tags trailer_tags = new();
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core && rec_taken) begin
+      if (rec.parse.trailer_valid) trailer_tags.sample(0, int'(rec.parse.vlan_tags));
+      if (rec.parse.size_mismatch) trailer_tags.sample(1, int'(rec.parse.vlan_tags));
+      if (rec.parse.wrong_lan) trailer_tags.sample(2, int'(rec.parse.vlan_tags));
+    end
+  end
+
+  // RECEIVE OUTCOMES AND ADMISSION
+  // Ingress FIFO overflow is met only in the MAC testbench (c_overflow_marker
+  // of the MAC checker), because the core always drains the FIFO faster.
+  localparam int NumOutcomes = 7;
+  localparam mib_port_e Outcomes[NumOutcomes] = '{
+      MIB_RX_FRAMES,
+      MIB_RX_FCS_ERRORS,
+      MIB_RX_RUNTS,
+      MIB_RX_OVERSIZE,
+      MIB_RX_CODE_ERRORS,
+      MIB_RX_TRUNCATED,
+      MIB_RX_DISABLED
+  };
+
+  covergroup cg_rx_outcome with function sample (int port, int outcome);
+    cp_port: coverpoint port {bins lan_a = {0}; bins lan_b = {1}; bins interlink = {2};}
+    cp_outcome: coverpoint outcome {
+      bins good = {0};
+      bins fcs_error = {1};
+      bins runt = {2};
+      bins oversize = {3};
+      bins code_error = {4};
+      bins truncated = {5};
+      bins disabled = {6};
+    }
+    rx_outcome : cross cp_port, cp_outcome;
+  endgroup
+
+  covergroup cg_admit_refusal with function sample (int port, int tclass);
+    cp_port: coverpoint port {
+      bins lan_a = {0}; bins lan_b = {1}; bins interlink = {2}; bins host = {3};
+    }
+    cp_class: coverpoint tclass {bins tclass[] = {[0 : NumClasses - 1]};}
+    admit_refusal : cross cp_port, cp_class;
+  endgroup
+
+  cg_rx_outcome rx_outcome = new();
+  cg_admit_refusal admit_refusal = new();
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core) begin
+      for (int p = 0; p < NumXgmii; p++) begin
+        for (int k = 0; k < NumOutcomes; k++) begin
+          if (port_event(mib_inc, p, int'(Outcomes[k]))) rx_outcome.sample(p, k);
+        end
+      end
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int c = 0; c < NumClasses; c++) begin
+          if (port_event(mib_inc, p, int'(MIB_ADMIT_DROP_CLASS0) + c)) admit_refusal.sample(p, c);
+        end
+      end
+    end
+  end
+
+  c_strict_service :
+  cover property (@(posedge clk_core) disable iff (rst_core) (sched_take & sched_strict) != '0);
+  c_weighted_service :
+  cover property (@(posedge clk_core) disable iff (rst_core) (sched_take & ~sched_strict) != '0);
+
+  // MEMORY ERRORS
+  covergroup cg_memory_error with function sample (int memory, int double_bit);
+    cp_memory: coverpoint memory {
+      bins buffer = {0};
+      bins descriptor = {1};
+      bins next_pointer = {2};
+      bins drop_table = {3};
+      bins node_table = {4};
+      bins proxy_table = {5};
+    }
+    cp_kind: coverpoint double_bit {bins single = {0}; bins double = {1};}
+    memory_error : cross cp_memory, cp_kind;
+  endgroup
+
+  cg_memory_error memory_error = new();
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core) begin
+      for (int m = 0; m < 6; m++) begin
+        for (int d = 0; d < 2; d++) begin
+          if (mib_inc[BoxBase+int'(MIB_BUF_CORRECTED)+2*m+d]) memory_error.sample(m, d);
+        end
+      end
+    end
+  end
+
+  c_audit_reclaim :
+  cover property (@(posedge clk_core) box_event(mib_inc, MIB_AUDIT_RECLAIMED));
+
+  // INTERRUPTS, TABLE ACCESS AND COMMIT
+  covergroup cg_irq_cause with function sample (int cause);
+    cp_cause: coverpoint cause {
+      bins buf_uncorrectable = {IRQ_BUF_UNCORRECTABLE};
+      bins desc_uncorrectable = {IRQ_DESC_UNCORRECTABLE};
+      bins next_uncorrectable = {IRQ_NEXT_UNCORRECTABLE};
+      bins table_uncorrectable = {IRQ_TABLE_UNCORRECTABLE};
+      bins lan_a_silent = {IRQ_LAN_A_SILENT};
+      bins lan_b_silent = {IRQ_LAN_B_SILENT};
+      bins lan_a_restored = {IRQ_LAN_A_RESTORED};
+      bins lan_b_restored = {IRQ_LAN_B_RESTORED};
+      bins link_change = {IRQ_LINK_CHANGE};
+      bins audit_reclaimed = {IRQ_AUDIT_RECLAIMED};
+      bins drop_eviction = {IRQ_DROP_EVICTION};
+      bins table_access_done = {IRQ_TABLE_ACCESS_DONE};
+      bins corrected = {IRQ_CORRECTED};
+    }
+  endgroup
+
+  covergroup cg_table_op with function sample (int tbl, int op);
+    cp_table: coverpoint tbl {
+      bins drop = {TABLE_DROP}; bins node = {TABLE_NODE}; bins proxy = {TABLE_PROXY};
+    }
+    cp_op: coverpoint op {
+      bins read = {TABLE_OP_READ};
+      bins write = {TABLE_OP_WRITE};
+      bins invalidate = {TABLE_OP_INVALIDATE};
+      bins search = {TABLE_OP_SEARCH};
+    }
+  endgroup
+
+  cg_irq_cause irq_cause_seen = new();
+  cg_table_op  table_op = new();
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core) begin
+      for (int i = 0; i < NumIrqs; i++) begin
+        if (irq_cause[i]) irq_cause_seen.sample(i);
+      end
+      if (mgmt_table_valid && mgmt_table_ready) begin
+        table_op.sample(int'(mgmt_table_tbl), int'(mgmt_table_op));
+      end
+      if (sup_table_valid && sup_table_ready) begin
+        table_op.sample(int'(sup_table_tbl), int'(sup_table_op));
+      end
+    end
+  end
+
+  c_commit_in_traffic :
+  cover property (@(posedge clk_core) disable iff (rst_core) commit && rx_open != '0);
+
+endmodule
