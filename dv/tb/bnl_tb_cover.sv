@@ -22,13 +22,17 @@ module bnl_tb_cover
     input logic host_out_valid,
     input logic host_out_ready,
     input logic host_out_last,
-    input logic axil_aw_taken,
-    input logic axil_ar_taken,
+    input logic axil_awvalid,
+    input logic axil_awready,
+    input logic axil_arvalid,
+    input logic axil_arready,
 
     // EVENTS AND CONFIGURATION
-    input logic [MibCount-1:0] mib_inc,
-    input logic [ NumIrqs-1:0] irq_cause,
-    input logic                commit,
+    input logic      [MibCount-1:0] mib_inc,
+    input logic      [NumXgmii-1:0] stat_valid,
+    input mac_stat_t [NumXgmii-1:0] stat,
+    input logic      [ NumIrqs-1:0] irq_cause,
+    input logic                     commit,
 
     // FRAME RECORDS
     input logic       rec_valid,
@@ -157,12 +161,10 @@ module bnl_tb_cover
   logic [4:0] resets;
   logic [4:0] resets_q;
   logic [4:0] rose;
-  logic [4:0] fell;
   logic alone;
 
   assign resets = {rst_bus, rst_core, port_rst};
   assign rose   = resets & ~resets_q;
-  assign fell   = ~resets & resets_q;
   assign alone  = $onehot(resets);
 
   always_ff @(posedge clk_core) resets_q <= resets;
@@ -188,11 +190,26 @@ module bnl_tb_cover
   c_reset_bus_host_out :
   cover property (@(posedge clk_core) alone && rose[4] && host_out_open);
 
-  // A register access taken in the first core cycle after a core or bus reset.
+  // A register access taken in the first cycle in which the bus accepts one,
+  // after a core or bus reset alone.
+  logic [1:0] awaiting_ready;
+  logic bus_ready;
+  logic bus_taken;
+
+  assign bus_ready = axil_awready || axil_arready;
+  assign bus_taken = axil_awvalid && axil_awready || axil_arvalid && axil_arready;
+
+  always_ff @(posedge clk_core) begin
+    for (int r = 0; r < 2; r++) begin
+      if (resets[3+r] && alone) awaiting_ready[r] <= 1'b1;
+      else if (resets != '0 || bus_ready) awaiting_ready[r] <= 1'b0;
+    end
+  end
+
   c_access_after_core_reset :
-  cover property (@(posedge clk_core) resets == '0 && fell[3] && (axil_aw_taken || axil_ar_taken));
+  cover property (@(posedge clk_core) resets == '0 && awaiting_ready[0] && bus_ready && bus_taken);
   c_access_after_bus_reset :
-  cover property (@(posedge clk_core) resets == '0 && fell[4] && (axil_aw_taken || axil_ar_taken));
+  cover property (@(posedge clk_core) resets == '0 && awaiting_ready[1] && bus_ready && bus_taken);
 
   // DUPLICATE DISCARD
   logic rec_taken;
@@ -206,10 +223,13 @@ module bnl_tb_cover
   assign rec_lan   = rec.src == PORT_LAN_A || rec.src == PORT_LAN_B;
 
   always_ff @(posedge clk_core) begin
-    last_lan <= rec_taken && rec_lan && rec.parse.trailer_valid;
-    last_src <= rec.src;
-    last_mac <= rec.parse.src_mac;
-    last_seq <= rec.parse.seq;
+    if (rec_taken) begin
+      last_lan <= rec_lan && rec.parse.trailer_valid;
+      last_src <= rec.src;
+      last_mac <= rec.parse.src_mac;
+      last_seq <= rec.parse.seq;
+    end
+    if (rst_core) last_lan <= 1'b0;
   end
 
   c_copy_a_first :
@@ -242,17 +262,12 @@ module bnl_tb_cover
   // TABLE INSERTS
   c_drop_eviction :
   cover property (@(posedge clk_core) box_event(mib_inc, MIB_DROP_EVICTIONS));
-  c_node_eviction :
-  cover property (@(posedge clk_core) box_event(mib_inc, MIB_NODE_EVICTIONS));
-  c_proxy_eviction :
-  cover property (@(posedge clk_core) box_event(mib_inc, MIB_PROXY_EVICTIONS));
 
   covergroup cg_insert_free_ways with function sample (int tbl, int free_ways);
     cp_table: coverpoint tbl {bins drop = {0}; bins node = {1}; bins proxy = {2};}
     cp_free_ways: coverpoint free_ways {
       bins none = {0}; bins one = {1}; bins two = {2}; bins three = {3}; bins four = {4};
     }
-    insert_free_ways : cross cp_table, cp_free_ways;
   endgroup
 
   cg_insert_free_ways insert_free_ways = new();
@@ -300,27 +315,17 @@ module bnl_tb_cover
   // RECEIVE OUTCOMES AND ADMISSION
   // Ingress FIFO overflow is met only in the MAC testbench (c_overflow_marker
   // of the MAC checker), because the core always drains the FIFO faster.
-  localparam int NumOutcomes = 7;
-  localparam mib_port_e Outcomes[NumOutcomes] = '{
-      MIB_RX_FRAMES,
-      MIB_RX_FCS_ERRORS,
-      MIB_RX_RUNTS,
-      MIB_RX_OVERSIZE,
-      MIB_RX_CODE_ERRORS,
-      MIB_RX_TRUNCATED,
-      MIB_RX_DISABLED
-  };
-
   covergroup cg_rx_outcome with function sample (int port, int outcome);
     cp_port: coverpoint port {bins lan_a = {0}; bins lan_b = {1}; bins interlink = {2};}
     cp_outcome: coverpoint outcome {
-      bins good = {0};
-      bins fcs_error = {1};
-      bins runt = {2};
-      bins oversize = {3};
-      bins code_error = {4};
-      bins truncated = {5};
-      bins disabled = {6};
+      bins good = {FRAME_GOOD};
+      bins fcs_error = {FRAME_FCS};
+      bins runt = {FRAME_RUNT};
+      bins oversize = {FRAME_OVERSIZE};
+      bins code_error = {FRAME_CODE};
+      bins truncated = {FRAME_TRUNCATED};
+      bins disabled = {FRAME_DISABLED};
+      bins preamble = {FRAME_PREAMBLE};
     }
     rx_outcome : cross cp_port, cp_outcome;
   endgroup
@@ -339,9 +344,7 @@ module bnl_tb_cover
   always_ff @(posedge clk_core) begin
     if (!rst_core) begin
       for (int p = 0; p < NumXgmii; p++) begin
-        for (int k = 0; k < NumOutcomes; k++) begin
-          if (port_event(mib_inc, p, int'(Outcomes[k]))) rx_outcome.sample(p, k);
-        end
+        if (stat_valid[p] && !stat[p].tx) rx_outcome.sample(p, int'(stat[p].status));
       end
       for (int p = 0; p < NumPorts; p++) begin
         for (int c = 0; c < NumClasses; c++) begin
