@@ -53,11 +53,13 @@ formal-ci:
 
 # LINE, BRANCH AND COVER-POINT COVERAGE
 # One model per testbench, shared by its tests. Builds and runs share one job
-# pool of COVERAGE_JOBS.
+# pool of COVERAGE_JOBS. The full skew test alone runs longer under coverage
+# than the rest of the flow, so it is left out, which can only lower the figures.
 COVERAGE_JOBS ?= $(JOBS)
+COVERAGE_SKIP ?= top_skew_full
 
 coverage:
-	$(PYTHON) dv/scripts/coverage.py --jobs $(COVERAGE_JOBS)
+	$(PYTHON) dv/scripts/coverage.py --jobs $(COVERAGE_JOBS) $(COVERAGE_SKIP:%=--skip %)
 
 # SYNTHESIS (outside CI)
 synth:

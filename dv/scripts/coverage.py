@@ -548,6 +548,8 @@ def main():
     parser.add_argument("--report", default="", help="also write the report to this file")
     parser.add_argument("--summarize", default="",
                         help="only report on this merged data file of an earlier run")
+    parser.add_argument("--skip", action="append", default=[],
+                        help="leave this test out, which can only lower the figures")
     parser.add_argument("select", nargs="*")
     arguments = parser.parse_args()
     build_dir = os.path.abspath(arguments.build)
@@ -563,6 +565,8 @@ def main():
         sys.exit(0 if not below and not missed and not absent else 1)
 
     tests = read_tests(arguments.select)
+    skipped = [test["name"] for test in tests if test["name"] in arguments.skip]
+    tests = [test for test in tests if test["name"] not in arguments.skip]
     if not tests:
         sys.exit("no tests selected")
     known = read_known_failures()
@@ -573,8 +577,6 @@ def main():
     slots = Slots(build_dir, arguments.jobs)
     out = []
 
-    # Verilate every testbench, compile each model through the shared slots, and run
-    # each test as soon as its model is built.
     states = {}
     results = []
     phase = dict(verilate=[None, None], compile=[None, None], run=[None, None])
@@ -682,6 +684,8 @@ def main():
               if verdict != "PASS"]
     unexpected = [item for item in failed if item[0]["name"] not in known]
     out.append(f"tests passing under Verilator: {len(passing)} of {len(tests)}")
+    for name in skipped:
+        out.append(f"    not run, left out by --skip: {name}")
     for test, verdict, log_path in sorted(failed, key=lambda item: item[0]["name"]):
         reason = (last_error(log_path) if verdict == "BUILD ERROR" else run_failure(log_path))
         listed = " (known failure)" if test["name"] in known else ""
