@@ -190,26 +190,28 @@ module bnl_tb_cover
   c_reset_bus_host_out :
   cover property (@(posedge clk_core) alone && rose[4] && host_out_open);
 
-  // A register access taken in the first cycle in which the bus accepts one,
-  // after a core or bus reset alone.
-  logic [1:0] awaiting_ready;
-  logic bus_ready;
+  // A register access taken as early as the master can present one after a core
+  // or bus reset alone. The master is held by the bus reset and drives from the
+  // edge after it, so the first two cycles after the reset count.
+  logic [1:0] fell_alone;
+  logic [1:0] fell_alone_q;
+  logic [1:0] just_out;
   logic bus_taken;
 
-  assign bus_ready = axil_awready || axil_arready;
+  assign just_out  = (fell_alone | fell_alone_q) & {2{resets == '0}};
   assign bus_taken = axil_awvalid && axil_awready || axil_arvalid && axil_arready;
 
   always_ff @(posedge clk_core) begin
     for (int r = 0; r < 2; r++) begin
-      if (resets[3+r] && alone) awaiting_ready[r] <= 1'b1;
-      else if (resets != '0 || bus_ready) awaiting_ready[r] <= 1'b0;
+      fell_alone[r] <= resets[3+r] && alone;
     end
+    fell_alone_q <= fell_alone & {2{resets == '0}};
   end
 
   c_access_after_core_reset :
-  cover property (@(posedge clk_core) resets == '0 && awaiting_ready[0] && bus_ready && bus_taken);
+  cover property (@(posedge clk_core) just_out[0] && bus_taken);
   c_access_after_bus_reset :
-  cover property (@(posedge clk_core) resets == '0 && awaiting_ready[1] && bus_ready && bus_taken);
+  cover property (@(posedge clk_core) just_out[1] && bus_taken);
 
   // DUPLICATE DISCARD
   logic rec_taken;
