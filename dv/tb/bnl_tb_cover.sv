@@ -324,10 +324,9 @@ module bnl_tb_cover
       bins fcs_error = {FRAME_FCS};
       bins runt = {FRAME_RUNT};
       bins oversize = {FRAME_OVERSIZE};
-      bins code_error = {FRAME_CODE};
+      bins code_error = {FRAME_CODE, FRAME_PREAMBLE};
       bins truncated = {FRAME_TRUNCATED};
       bins disabled = {FRAME_DISABLED};
-      bins preamble = {FRAME_PREAMBLE};
     }
     rx_outcome : cross cp_port, cp_outcome;
   endgroup
