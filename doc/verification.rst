@@ -361,35 +361,180 @@ architecture note.
 Cover points
 ------------
 
-The cover points are SystemVerilog cover properties in the bound checkers
-and covergroups in the testbenches. The coverage flow reports each point, and
-each must be hit in the regression:
+The cover points of the plan are cover properties and covergroups. Those of
+the top level are in ``dv/tb/bnl_tb_cover.sv``, bound into ``bnl_top``. They
+read the pins, the MAC statistics records, the counter pulses and interrupt
+causes of the management block, and a few internal signals of the decision
+pipeline, the tables and the queue schedulers. The others are in the bound
+checkers and so count in the unit testbenches as well. Each point must be hit
+in the regression, and every bin of a covergroup counts as a point of its
+own.
 
-- both copy orders, copies in consecutive cycles, same-LAN repeats
-- sequence wrap, out-of-window frames, a completed resynchronization
-- inserts by number of free ways, a full candidate set and an eviction
-- trailer valid, size mismatch and wrong LAN, with zero, one and two tags
-- every receive outcome of each MAC, and lane-0 and lane-4 starts each way
-- admission refusal in every class of every port, strict and round-robin
-  service
-- single and double-bit errors in every memory, poisoned handles, a
-  next-pointer recovery, an audit reclaim
-- each reset alone in mid-frame each way, and a transfer in the first cycle
-  after it
-- every interrupt cause, every table operation, a commit during traffic
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Plan item
+     - Cover points
+   * - Both copy orders, copies in consecutive cycles, same-LAN repeats
+     - ``c_copy_a_first``, ``c_copy_b_first``, ``c_copies_consecutive``
+       (the two copies of a frame taken one after the other by the decision
+       pipeline, which takes a record every few cycles), ``c_same_lan_repeat``
+   * - Sequence wrap, out-of-window frames, a completed resynchronization
+     - ``c_seq_wrap``, ``c_out_of_window``, ``c_resync_done``
+   * - Inserts by number of free ways, a full candidate set, an eviction
+     - ``cg_insert_free_ways`` (a lookup that misses, by the free ways of the
+       emptiest bank of its candidate set, where none is a full set, and by
+       table), ``c_drop_eviction``
+   * - Trailer valid, size mismatch and wrong LAN with zero, one and two tags
+     - ``cg_trailer_tags``
+   * - Every receive outcome of each MAC, lane-0 and lane-4 starts each way
+     - ``cg_rx_outcome`` (each MAC's statistics records, three ports by seven
+       outcomes, a bad preamble counted with the code errors as the counters
+       do), ``c_overflow_marker`` (the FIFO overflow, in the MAC
+       checker), ``c_rx_start_lane0``,
+       ``c_rx_start_lane4``, ``c_tx_start_lane0``, ``c_tx_start_lane4``
+   * - Admission refusal in every class of every port, strict and
+       round-robin service
+     - ``cg_admit_refusal``, ``c_strict_service``, ``c_weighted_service``
+   * - Single and double-bit errors in every memory, poisoned handles, a
+       next-pointer recovery, an audit reclaim
+     - ``cg_memory_error``, ``c_poisoned_handle_dropped``,
+       ``c_recovery_keeps_handles``, ``c_orphans_reclaimed``,
+       ``c_audit_reclaim``
+   * - Each reset alone in mid-frame each way
+     - ``c_reset_lan_a_rx``, ``c_reset_lan_a_tx``, ``c_reset_lan_b_rx``,
+       ``c_reset_lan_b_tx``, ``c_reset_interlink_rx``,
+       ``c_reset_interlink_tx``, ``c_reset_core_rx``, ``c_reset_core_tx``,
+       ``c_reset_bus_host_in``, ``c_reset_bus_host_out``
+   * - A transfer in the first cycle after a reset
+     - ``c_tx_taken_first_cycle`` (port checker, the first cycle a port is
+       ready), ``c_access_after_core_reset``, ``c_access_after_bus_reset``
+       (a register access taken in the first two cycles after the reset,
+       because the master is held by the bus reset and drives from the edge
+       after it)
+   * - Every interrupt cause, every table operation, a commit during traffic
+     - ``cg_irq_cause``, ``cg_table_op``, ``c_commit_in_traffic``
+
+The receive FIFO overflow is counted in the MAC testbench only, because at
+the top level the core always drains a port's FIFO faster than the MAC fills
+it. The other cover points of the checkers (``c_two_ports_clear_one_handle``,
+``c_several_masks_empty``, ``c_frame_without_cell``, ``c_wr_full``,
+``c_rd_stall``) are reported and must be hit in the same way.
 
 Coverage
 --------
 
-``dv/scripts/coverage.py`` builds every test of every ``tests.list`` in
-Verilator with line, branch and cover-point coverage, runs them, merges the
-data of the passing runs and reports line and branch coverage per unit
-against a target of 90% of each. Every cover point that was never hit is
-listed. ``dv/coverage_exclusions.txt`` holds each exclusion with its reason,
-and the checkers and bind files are excluded as not being design. The flow
-is run by hand and is not yet part of CI, so no coverage figure is stated
-here. A test that fails or does not build in Verilator adds nothing to the
-merged data, and the report names it.
+Line and branch coverage is measured in Verilator, which runs every test of
+every ``tests.list`` itself (``make coverage``). The simulator of
+``make test`` counts neither. ``dv/scripts/coverage.py`` builds one model per
+testbench and runs all of that testbench's tests on it. A top-level folder's
+name picks the design build, as in ``make test``: ``dv/top`` takes
+``rtl/build/default.f``, and ``dv/top_min`` and ``dv/top_max`` take
+``min.f`` and ``max.f``, each with the bound checkers. The data of the
+passing runs is merged, and the report gives lines and branches per unit
+(``rtl/<unit>/``) and for the block, and every cover point by name with its
+count. An uncovered-lines summary per unit, with the missed lines and
+branches of each file, is written to ``build/coverage/uncovered/``.
+
+``make coverage`` fails when the block or any unit is under 90% of its lines
+or branches, when a cover point is missed, when a cover point named in the
+plan is absent from the data, and when a model does not build or a test does
+not pass under Verilator. A test listed in ``dv/known_failures.list`` is
+reported but does not fail the run, and its data is left out.
+
+Only the design is counted. Testbench, checker and bind files are built
+without line and branch points (they keep their cover points), and
+``dv/coverage_exclusions.txt`` holds each exclusion of design lines with its
+reason. Files that only the place-and-route build reads (the macro wrappers
+of the RAMs) are not in any testbench and are not counted.
+
+The figures below come from ``make coverage COVERAGE_JOBS=4`` at commit
+ba4b826, over 124 tests that passed under Verilator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``bufmgr``
+     - 98.1 % (303 of 309)
+     - 97.7 % (296 of 303)
+   * - ``cdc``
+     - 97.7 % (42 of 43)
+     - 98.3 % (59 of 60)
+   * - ``common``
+     - 100.0 % (2 of 2)
+     - 100.0 % (8 of 8)
+   * - ``editor``
+     - 99.1 % (109 of 110)
+     - 95.8 % (136 of 142)
+   * - ``fwd``
+     - 99.3 % (134 of 135)
+     - 95.2 % (100 of 105)
+   * - ``ingress``
+     - 98.9 % (187 of 189)
+     - 98.1 % (106 of 108)
+   * - ``mac``
+     - 97.8 % (273 of 279)
+     - 97.3 % (181 of 186)
+   * - ``mgmt``
+     - 83.3 % (320 of 384)
+     - 81.8 % (256 of 313)
+   * - ``port``
+     - 100.0 % (1 of 1)
+     - 100.0 % (2 of 2)
+   * - ``sup``
+     - 100.0 % (89 of 89)
+     - 100.0 % (64 of 64)
+   * - ``tables``
+     - 99.1 % (445 of 449)
+     - 98.1 % (259 of 264)
+   * - ``tsu``
+     - 100.0 % (4 of 4)
+     - 100.0 % (8 of 8)
+   * - Block
+     - 95.7 % (1909 of 1994)
+     - 94.4 % (1475 of 1563)
+
+The top-level model used to take about 35 minutes to build. Two generated
+functions took almost all of it: the testbench's initial block, into which
+Verilator inlines every test task (a coroutine of about 200,000 lines), and
+the SECDED decoder of the node table, which Verilator's DFG pass folds into
+one expression of 120,000 lines. The build now turns DFG off and compiles
+C++ files over 4 MB at ``-O0`` and the rest at ``-O1``. The C++ builds and
+the test runs share one pool of ``COVERAGE_JOBS`` slots (a make jobserver),
+with the top-level model first and the longest tests of the last run
+first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22
+
+   * - Phase of ``make coverage COVERAGE_JOBS=4`` (ba4b826)
+     - Wall time
+     - CPU time
+   * - Verilator, 14 testbenches
+     - 44 s
+     - 46 s
+   * - C++ builds (top-level model alone)
+     - 575 s (296 s)
+     - 740 s (281 s)
+   * - 124 test runs
+     - 503 s
+     - 568 s
+   * - Whole flow, phases overlapping
+     - 638 s
+     - 1,354 s
+
+The machine was shared with other jobs during the measurement (load average
+35 to 40 on 8 cores), so the wall times are well above what the CPU times
+need. Spread over 8 jobs, the CPU time comes to about 3 minutes, a bound that
+was not measured. The path through the top-level model (its Verilator run,
+its C++ build with the large file at ``-O0`` and its longest test) sets the
+floor.
 
 Formal
 ------
@@ -491,12 +636,32 @@ The open issues of the regression are listed below.
   shortest run that writes one key back twice needs 21 cycles, so the check
   does not yet reach that case. Neither buffer-manager proof is unbounded:
   ``abc pdr`` on the audit job did not decide within 45 minutes.
-- Coverage is not in CI. Building the top-level testbench with coverage takes
-  about 35 minutes, which does not fit the CI budget. Interim figures from
-  ``make coverage`` on trees a few hours older than this one were 95.3 % of
-  RTL lines and 94.1 % of branches over all tests, with the register block
-  below the 90 % target (81.0 % of lines, 80.5 % of branches). They have not
-  been measured on this tree.
+- ``make coverage`` fails on this tree. The register block is under the 90 %
+  target with 83.3 % of its lines and 81.8 % of its branches (commit
+  ba4b826). Most of the missed lines are configuration registers that no test
+  writes or reads back (``bnl_mgmt_cfg.sv`` lines 112 to 162 and 218 to 258),
+  the write response to a bus reset while a write waits
+  (``bnl_mgmt_axil.sv`` lines 84 to 87) and a few counter sources
+  (``bnl_mgmt_mib.sv`` lines 126 to 153). The full list per file is written
+  to ``build/coverage/uncovered/mgmt.txt``.
+- 61 of the 176 cover points are missed (commit ba4b826): admission refusal
+  in every class but class 0 of the interlink, and in every class of the
+  host port; runts on every port, FCS and code errors on LAN B and the
+  interlink, and truncated frames on LAN B and the interlink; single-bit
+  errors in the descriptors and the three tables; size mismatch and wrong LAN
+  with one and two tags; same-LAN repeats; the LAN A silent and restored
+  interrupts; table writes and invalidations; and a commit during traffic.
+  The top-level register tests that are still planned are expected to reach
+  most of them.
+- ``make coverage`` leaves out ``top_skew_full`` (``COVERAGE_SKIP`` in the
+  Makefile). Under Verilator it ran for 1,079 s on the shared machine, longer
+  than the whole rest of the flow. With and without its data, the merged
+  figures of every unit and every cover point were the same (commit
+  3579c71), and leaving a test out can only lower them.
+- ``bufmgr_random_start``, ``mac_random_start_resets`` and
+  ``mac_random_start_random`` start from a random state of their unit's flops
+  in the simulator. Verilator does not take that option, so under
+  ``make coverage`` they start from its own initial values.
 - ``top_seq_wrap_twice`` (in ``dv/top/tests_long.list``, not in
   ``make test``) fails. Its stimulus offers the interlink about 105 % of its
   line rate, so admission refuses frames in the lowest class and the test
