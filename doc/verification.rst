@@ -503,11 +503,14 @@ The top-level model used to take about 35 minutes to build. Two generated
 functions took almost all of it: the testbench's initial block, into which
 Verilator inlines every test task (a coroutine of about 200,000 lines), and
 the SECDED decoder of the node table, which Verilator's DFG pass folds into
-one expression of 120,000 lines. The build now turns DFG off and compiles
-C++ files over 4 MB at ``-O0`` and the rest at ``-O1``. The C++ builds and
-the test runs share one pool of ``COVERAGE_JOBS`` slots (a make jobserver),
-with the top-level model first and the longest tests of the last run
-first.
+one expression of 120,000 lines. Compiled alone, the testbench file took 132
+CPU seconds at ``-O0``, and Verilator's default ``-Os`` had not finished it
+after 406 CPU seconds. The build now turns DFG off, compiles C++ files over
+4 MB at ``-O0`` and the rest at ``-O1``, and keeps line and branch points out
+of testbench files. The C++ builds and the test runs share one pool of
+``COVERAGE_JOBS`` slots (a make jobserver). At most two models are compiled
+at once, the top-level model first, and the longest tests of an earlier run
+in the same build folder are started first.
 
 .. list-table::
    :header-rows: 1
