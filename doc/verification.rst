@@ -541,7 +541,10 @@ reason. Files that only the place-and-route build reads (the macro wrappers
 of the RAMs) are not in any testbench and are not counted.
 
 The figures below come from ``make coverage COVERAGE_JOBS=4`` at commit
-ba4b826, over 124 tests that passed under Verilator.
+790d2fb. They merge the data of the 128 tests that had passed when the
+figures were taken. ``top_regs_rx_overflow`` was still running and is not in
+them, and ``top_regs_unaligned`` and ``top_regs_flush_held_host`` fail as
+listed below, so their data is left out.
 
 .. list-table::
    :header-rows: 1
@@ -572,8 +575,8 @@ ba4b826, over 124 tests that passed under Verilator.
      - 97.8 % (273 of 279)
      - 97.3 % (181 of 186)
    * - ``mgmt``
-     - 83.3 % (320 of 384)
-     - 81.8 % (256 of 313)
+     - 95.8 % (368 of 384)
+     - 94.9 % (297 of 313)
    * - ``port``
      - 100.0 % (1 of 1)
      - 100.0 % (2 of 2)
@@ -587,8 +590,8 @@ ba4b826, over 124 tests that passed under Verilator.
      - 100.0 % (4 of 4)
      - 100.0 % (8 of 8)
    * - Block
-     - 95.7 % (1909 of 1994)
-     - 94.4 % (1475 of 1563)
+     - 98.1 % (1957 of 1994)
+     - 97.0 % (1516 of 1563)
 
 The top-level model used to take about 35 minutes to build. Two generated
 functions took almost all of it: the testbench's initial block, into which
@@ -764,23 +767,14 @@ The open issues of the regression are listed below.
   shortest run that writes one key back twice needs 21 cycles, so the check
   does not yet reach that case. Neither buffer-manager proof is unbounded:
   ``abc pdr`` on the audit job did not decide within 45 minutes.
-- ``make coverage`` fails on this tree. The register block is under the 90 %
-  target with 83.3 % of its lines and 81.8 % of its branches (commit
-  ba4b826). Most of the missed lines are configuration registers that no test
-  writes or reads back (``bnl_mgmt_cfg.sv`` lines 112 to 162 and 218 to 258),
-  the write response to a bus reset while a write waits
-  (``bnl_mgmt_axil.sv`` lines 84 to 87) and a few counter sources
-  (``bnl_mgmt_mib.sv`` lines 126 to 153). The full list per file is written
-  to ``build/coverage/uncovered/mgmt.txt``.
-- 61 of the 176 cover points are missed (commit ba4b826): admission refusal
-  in every class but class 0 of the interlink, and in every class of the
-  host port; runts on every port, FCS and code errors on LAN B and the
-  interlink, and truncated frames on LAN B and the interlink; single-bit
-  errors in the descriptors and the three tables; size mismatch and wrong LAN
-  with one and two tags; same-LAN repeats; the LAN A silent and restored
-  interrupts; table writes and invalidations; and a commit during traffic.
-  The top-level register tests that are still planned are expected to reach
-  most of them.
+- ``make coverage`` fails on this tree, on its cover points. Every unit and
+  the block meet the 90 % targets (commit 790d2fb), but 6 of the 176 cover
+  points are missed: table writes and invalidations (``cg_table_op``), and
+  size mismatch and wrong LAN with one and two tags (``cg_trailer_tags``).
+  No passing top-level test issues either table operation or sends a tagged
+  frame with a size mismatch or a wrong LAN. Before the register tests were
+  merged (commit ba4b826), the register block was under target with 83.3 %
+  of its lines and 81.8 % of its branches, and 61 cover points were missed.
 - ``make coverage`` leaves out ``top_skew_full`` (``COVERAGE_SKIP`` in the
   Makefile). Under Verilator it ran for 1,079 s on the shared machine, longer
   than the whole rest of the flow. With and without its data, the merged
