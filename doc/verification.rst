@@ -775,6 +775,13 @@ The open issues of the regression are listed below.
   frame with a size mismatch or a wrong LAN. Before the register tests were
   merged (commit ba4b826), the register block was under target with 83.3 %
   of its lines and 81.8 % of its branches, and 61 cover points were missed.
+- With the register tests, ``make coverage`` no longer fits its 10-minute
+  budget. ``top_regs_rx_overflow``, which slows the core clock to 3.0 ns for
+  300 pairs of 1,528-byte frames, was still running under Verilator after 14
+  minutes (``make coverage COVERAGE_JOBS=4`` at commit 790d2fb). The other
+  130 tests had finished 11 minutes after the start, with the top-level
+  model built in 230 s. The test must be shortened for coverage, or left out
+  once its figures are shown to add nothing.
 - ``make coverage`` leaves out ``top_skew_full`` (``COVERAGE_SKIP`` in the
   Makefile). Under Verilator it ran for 1,079 s on the shared machine, longer
   than the whole rest of the flow. With and without its data, the merged
