@@ -541,10 +541,10 @@ reason. Files that only the place-and-route build reads (the macro wrappers
 of the RAMs) are not in any testbench and are not counted.
 
 The figures below come from ``make coverage COVERAGE_JOBS=4`` at commit
-790d2fb. They merge the data of the 128 tests that had passed when the
-figures were taken. ``top_regs_rx_overflow`` was still running and is not in
-them, and ``top_regs_unaligned`` and ``top_regs_flush_held_host`` fail as
-listed below, so their data is left out.
+790d2fb, over the 128 of 131 tests that passed under Verilator.
+``top_regs_unaligned`` and ``top_regs_flush_held_host`` fail as listed
+below, and ``top_regs_rx_overflow`` fails under Verilator only, so the data
+of all three is left out.
 
 .. list-table::
    :header-rows: 1
@@ -775,13 +775,14 @@ The open issues of the regression are listed below.
   frame with a size mismatch or a wrong LAN. Before the register tests were
   merged (commit ba4b826), the register block was under target with 83.3 %
   of its lines and 81.8 % of its branches, and 61 cover points were missed.
-- With the register tests, ``make coverage`` no longer fits its 10-minute
-  budget. ``top_regs_rx_overflow``, which slows the core clock to 3.0 ns for
-  300 pairs of 1,528-byte frames, was still running under Verilator after 14
-  minutes (``make coverage COVERAGE_JOBS=4`` at commit 790d2fb). The other
-  130 tests had finished 11 minutes after the start, with the top-level
-  model built in 230 s. The test must be shortened for coverage, or left out
-  once its figures are shown to add nothing.
+- ``top_regs_rx_overflow`` fails under ``make coverage`` (commit 790d2fb).
+  It slows the core clock to 3.0 ns for 300 pairs of 1,528-byte frames, and
+  in Verilator the cycle watchdog fired after 4,000,001 core cycles in its
+  drain step, after 895 s of wall time. It has not been run in the team
+  simulator on this tree. Because of it, ``make coverage`` with the register
+  tests took 1,334 s with 4 jobs, against its 10-minute budget. The other 130
+  runs had finished 11 minutes after the start, with the top-level model
+  built in 230 s.
 - ``make coverage`` leaves out ``top_skew_full`` (``COVERAGE_SKIP`` in the
   Makefile). Under Verilator it ran for 1,079 s on the shared machine, longer
   than the whole rest of the flow. With and without its data, the merged
