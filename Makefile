@@ -9,7 +9,7 @@ include tools/tools.mk
 .PHONY: ci lint test test-long elab model formal formal-ci coverage mutants mutants-ci synth synth-pnr \
   synth-check pnr eq gate gate-pnr clean
 
-ci: lint test elab formal-ci mutants-ci
+ci: lint test elab coverage formal mutants-ci
 
 # LINT
 lint: $(BUILDS:%=lint-%)
@@ -79,8 +79,10 @@ formal-ci: formal
 # One model per testbench, shared by its tests. Builds and runs share one job
 # pool of COVERAGE_JOBS. The full skew test alone runs longer under coverage
 # than the rest of the flow, so it is left out, which can only lower the figures.
+# The receive overflow test runs the core clock below its rate and does not end
+# under Verilator (a known issue), so it is left out as well.
 COVERAGE_JOBS ?= $(JOBS)
-COVERAGE_SKIP ?= top_skew_full
+COVERAGE_SKIP ?= top_skew_full top_regs_rx_overflow
 
 coverage:
 	$(PYTHON) dv/scripts/coverage.py --jobs $(COVERAGE_JOBS) $(COVERAGE_SKIP:%=--skip %)
