@@ -664,18 +664,11 @@ Planned tests
 
 These top-level tests are planned and not yet written:
 
-- register access rules and the scope of each counter
+- the register access rules and counter scopes listed as unchecked under
+  Results
 - ageing of node and proxy entries by the tick counter itself, which takes
   at least 16.777 ms of simulated time (``top_node_forget`` and
   ``top_proxy_forget`` write old last-seen times instead)
-- supervision learning of DANs, and the proxy-entry timeout
-- drops from the lowest class when trailer overhead oversubscribes a LAN
-- a commit during traffic
-- the leak audit running throughout a long run under traffic
-- sequence numbers that continue across a core reset, which waits for the
-  send-counter store
-- a top-level run from a random initial state, and runs of the smallest and
-  largest builds
 
 Results
 -------
@@ -1382,16 +1375,21 @@ table, two rows each.
 Netlist and release
 -------------------
 
-The synthesized netlist runs ``top_smoke``, and started from unknown values
-it must leave reset with every control output known. A release also needs
-each routed block with no router DRC violation and no negative setup or hold
-slack at the slow and fast corners, and an equivalence proof of each routed
-netlist against its RTL. ``make pnr`` lays out twelve units of the
-place-and-route build alone, and eleven pass. The management unit fails on
-router DRC, and the decision pipeline has no run of its own (see below).
+``make gate`` runs the synthesized netlist of the full-size build with the
+ASAP7 cell models and our own behavioural models of the RAM macros
+(``dv/gate``). It runs ``top_lan_to_interlink`` and ``top_interlink_to_lans``
+of the top-level testbench, the main path both ways, and
+``bnl_gate_reset_tb``, which starts the netlist from unknown values, holds
+the resets as ``bnl_tb`` does and then requires every control output (the
+ready and valid outputs, ``irq`` and the XGMII control lanes) to be known for
+4,000 core cycles and the XGMII transmit lanes to be idle. With the resets
+never asserted the same check fails, which shows that it can. ``make
+gate-pnr`` does the same on the place-and-route build.
+
 ``make synth-check`` finds no path from an input pin to an output pin of
-either netlist. The netlist simulation and the top-level layout have not been
-run, and ``top_smoke`` is not yet written. The equivalence proofs of the
+either netlist. ``make pnr`` lays out the twelve units of the place-and-route
+build alone, and all twelve pass (``README.rst``). The decision pipeline's
+own logic has no run, as the Known issues say. The equivalence proofs of the
 routed units are described below.
 
 Equivalence of the routed units
@@ -1443,8 +1441,8 @@ test bug in a temporary copy and is not kept. A run of ``bufmgr`` with a wall
 budget of 3 s ended with no answer and failed as well.
 
 Results of ``make eq`` (with ``EQ_PNR_DIR`` set to the folder of the layout
-runs) are listed below. Every unit of ``PNR_UNITS`` had a routed netlist and
-passed. The decision pipeline outside its three tables has no layout, so it
+runs) are listed below, for the layouts that ``make pnr`` made of the RTL of
+this tree. Every unit of ``PNR_UNITS`` had a routed netlist and passed. The decision pipeline outside its three tables has no layout, so it
 has no proof. Wall times are on a loaded shared machine with two solver threads.
 Cells are the standard cells of the final netlist, and the hash is the first
 12 digits of the netlist's SHA-256, because the layouts are not kept in the
@@ -1470,87 +1468,87 @@ repository.
      - on
    * - ``sup``
      - ``bnl_sup``
-     - 2,528, 0
-     - ``483f512bfba4``
+     - 2,663, 0
+     - ``cbc9ed1c4c5c``
      - pass
-     - 2 s
+     - 0 s
      - on
    * - ``ingress``
      - ``bnl_ingress``
-     - 12,947, 0
-     - ``1a60e7caec84``
+     - 13,045, 0
+     - ``5110da2ccae4``
      - pass
-     - 5 s
+     - 2 s
      - on
    * - ``port_lan``
      - ``bnl_port__30a1cd59`` (PortIndex=0)
-     - 23,185, 0
-     - ``fcb433c0bf49``
+     - 23,153, 0
+     - ``6554a910d96e``
      - pass
-     - 9 s
+     - 19 s
      - off
    * - ``port_lan``
      - ``bnl_port__30a1cd59`` (PortIndex=1)
-     - 23,185, 0
-     - ``fcb433c0bf49``
+     - 23,153, 0
+     - ``6554a910d96e``
      - pass
-     - 24 s
+     - 19 s
      - off
    * - ``port_interlink``
      - ``bnl_port__2878cced`` (PortIndex=2)
-     - 23,177, 0
-     - ``d9c147ab5358``
+     - 23,081, 0
+     - ``8c0094e7ac95``
      - pass
-     - 25 s
+     - 20 s
      - off
    * - ``editor``
      - ``bnl_editor``
-     - 31,802, 0
-     - ``c475610b5280``
+     - 31,709, 0
+     - ``bb650a42b917``
      - pass
-     - 10 s
+     - 5 s
      - on
    * - ``mgmt``
      - ``bnl_mgmt``
-     - 36,437, 2
-     - ``23343251ce4c``
+     - 36,546, 2
+     - ``109bedc74b57``
      - pass
-     - 11 s
+     - 6 s
      - on
    * - ``drop_table``
      - ``bnl_hash_table__52827def`` (Entries=1024, KeyW=72, PayloadW=1, WriteDelay=13)
-     - 50,670, 8
-     - ``a9d647ee9e25``
+     - 49,874, 8
+     - ``589a4df3f819``
      - pass
-     - 18 s
+     - 7 s
      - on
    * - ``bufmgr``
      - ``bnl_bufmgr``
-     - 77,201, 9
-     - ``e1afdce61eac``
+     - 80,225, 9
+     - ``cc55207403b6``
      - pass
-     - 20 s
+     - 13 s
      - on
    * - ``fwd``
      - ``bnl_fwd``
-     - 79,668, 0
-     - ``041ded367e80``
+     - 79,407, 0
+     - ``d2689d0e6b72``
      - pass
-     - 30 s
+     - 24 s
      - on
    * - ``proxy_table``
      - ``bnl_hash_table__723f9295`` (Entries=128, KeyW=48, PayloadW=16, WriteDelay=9)
-     - 84,727, 0
-     - ``5b6974ddd32c``
+     - 85,475, 0
+     - ``f4cc00c5bee7``
      - pass
-     - 10 s
+     - 9 s
      - on
    * - ``node_table``
-     - ``bnl_hash_table__224660da`` (Entries=256, KeyW=48, PayloadW=133, WriteDelay=13)
-     - 97,934, 16
-     - ``2db3d9799d33``
+     - ``bnl_hash_table__c4333616`` (Entries=256, KeyW=48, PayloadW=133, WriteDelay=11)
+     - 96,755, 16
+     - ``01587fc0e29b``
      - pass
-     - 20 s
+     - 10 s
      - on
 
 Only a finished proof counts as a pass. A missing netlist, a refused job, a
@@ -1560,194 +1558,103 @@ the target.
 Known issues
 ------------
 
-The open issues of the regression are listed below.
+Each item below is open on this tree. A test that fails on the RTL stays in
+its ``tests.list`` and in ``dv/known_failures.list``, so ``make test``
+reports it without failing.
 
-- The check in ``top_skew`` that some pair of copies ends in consecutive
-  core cycles depends on the random stream. One more static process in
-  ``bnl_tb`` changed the seeds of the test process, and the check then found
-  0 close pairs of 150 instead of 150. ``top_egress_link_drop`` therefore
-  forks its fault watcher, but the check should be made independent of the
-  seeds.
-- The coverage flow still builds only ``dv/top`` with the default build
-  prefix, so the tests of ``dv/top_min`` and ``dv/top_max`` do not build
-  there until it picks the build from the folder name as the test runner
-  does.
-- The oversubscription range rests on allowances of the model (two frames
-  while the queue forms, four frames past the queues, two per higher
-  class) that the interface note does not state.
+Discard rules and throughput
 
-- Planted fault M03 (``MIB_RX_OVERFLOW`` not counted by the register block)
-  survives. No top-level stimulus within the specified clocks overflows a
-  port's ingress FIFO, because the core always drains it faster than a MAC
-  fills it, and the register block has no testbench of its own. Until a test
-  catches it, the register block's share of the planted faults stays out of
-  CI (``MUTANT_UNITS_CI`` in the Makefile).
-- Planted faults M33 and M36 survive and are left out of ``make
-  mutants-ci``, so ``make mutants`` fails on them. M33 serves the port FIFOs
-  in a fixed order instead of round robin, which the interface note does not
-  constrain. M36 makes the port time references lag, and the PTP correction
-  error it causes (4.2 ns in ``top_ptp_residence``) stays within the 6.4 ns
-  bound. Neither has a test or a proof, and both waivers are taken.
-- ``RX_OVERFLOW`` is reached only with the core clock below its specified
-  rate (``top_regs_rx_overflow``), so the test also exercises the block
-  outside its specified clocks.
-- The protocol model of the discard rules (``model/prp_discard.m``) is not
-  checked. Breadth first it explored 3.94 million states without an error but
-  did not finish its depth bound of 30 rule firings within the five-minute
-  limit, and bounds of 24 and 26 do not finish either, so ``make model``
-  reports it as a time-out. The model still has to be cut down further. Its
-  two variants with the plan's rules give their counterexamples within
-  seconds, and the decision pipeline model finishes with no error in
-  564,015 states (``make model``).
-- The bounded check of unique keys in the hashed table runs to depth 12. The
-  shortest run that writes one key back twice needs 21 cycles, so the check
-  does not yet reach that case. It lets operations issue in the slots that
-  the write-back bypass serves, but the write-back of such an operation comes
-  at step 16 or later, also beyond the check. Neither buffer-manager proof
-  is unbounded: ``abc pdr`` on the audit job did not decide within 45
 - ``tables_decide_both_lose`` fails. The discard rules let a copy through
-  twice when both LANs lose alternate frames and the window is 1, which
-  ``SEQ_WINDOW`` allows. No resynchronization run ever agrees, and when a
-  frame comes within the window behind the highest and ends both runs, the
-  late copy of a frame that a run numbered gets another wrap count. The test
-  takes the node from 0 to half the sequence space and on to 65,535, and
-  copy B of 65,534 is delivered a second time. The RTL follows the rule, so
-  this needs a change of the rule or of the limits in the specification. The
-  discard model finds it as the ``BothLose`` variant (``make model``), where
-  another search order ends with a copy discarded although its frame was
-  never delivered. The model itself holds, exhaustively, only with losses on
-  one LAN at a time (112,568 states in 13 s, and the decision pipeline model
-  564,015 states in 49 s, ``make model``).
-- The hashed-table proof leaves out ECC errors, and indexed writes of a key
-  that the table holds elsewhere. Neither buffer-manager
-  proof is unbounded: ``abc pdr`` on the audit job did not decide within 45
-  minutes.
-  does not yet reach that case.
-- Coverage is not in CI. Building the top-level testbench with coverage takes
-  about 35 minutes, which does not fit the CI budget. Interim figures from
-  ``make coverage`` on trees a few hours older than this one were 95.3 % of
-  RTL lines and 94.1 % of branches over all tests, with the register block
-  below the 90 % target (81.0 % of lines, 80.5 % of branches). They have not
-  been measured on this tree.
+  twice when both LANs lose alternate frames after a sequence jump of half
+  the space and ``SEQ_WINDOW`` is 1, which the register allows. No
+  resynchronization run ever agrees, and when a frame comes within the window
+  behind the highest and ends both runs, the late copy of a frame that a run
+  numbered gets another wrap count, so copy B of 65,534 is delivered a second
+  time. The RTL follows the rule, so the rule or its limits in the interface
+  note must change. The case needs losses on both LANs, outside the
+  single-LAN failure that the box must ride through, but it is a duplicate
+  delivery and blocks a release. The discard model finds it as its
+  ``BothLose`` variant (``make model``). The model holds exhaustively only
+  with losses on one LAN at a time.
 - The decision pipeline takes a record every 2.52 cycles with 64 active
   nodes and every 8.08 cycles from a single node (``tables_decide_rate_*``),
   against the one every two cycles the architecture planned. The write-back
-  bypass covers the last two slots of each interlock window only, because the
+  bypass serves the last two slots of each interlock window only, because the
   node stage needs three cycles from its result to the new entry and the
-  drop-table write waits for admission. Both rates are above what three
-  does not yet reach that case. Neither buffer-manager proof is unbounded:
-  ``abc pdr`` on the audit job did not decide within 45 minutes.
-- ``make coverage`` fails on this tree, on its cover points. Every unit and
-  the block meet the 90 % targets (commit 790d2fb), but 6 of the 176 cover
-  points are missed: table writes and invalidations (``cg_table_op``), and
-  size mismatch and wrong LAN with one and two tags (``cg_trailer_tags``).
-  No passing top-level test issues either table operation or sends a tagged
-  frame with a size mismatch or a wrong LAN. Before the register tests were
-  merged (commit ba4b826), the register block was under target with 83.3 %
-  of its lines and 81.8 % of its branches, and 61 cover points were missed.
-- ``top_regs_rx_overflow`` fails under ``make coverage`` (commit 790d2fb).
-  It slows the core clock to 3.0 ns for 300 pairs of 1,528-byte frames, and
-  in Verilator the cycle watchdog fired after 4,000,001 core cycles in its
-  drain step, after 895 s of wall time. It has not been run in the team
-  simulator on this tree. Because of it, ``make coverage`` with the register
-  tests took 1,334 s with 4 jobs, against its 10-minute budget. The other 130
-  runs had finished 11 minutes after the start, with the top-level model
-  built in 230 s.
-- ``make coverage`` leaves out ``top_skew_full`` (``COVERAGE_SKIP`` in the
-  Makefile). Under Verilator it ran for 1,079 s on the shared machine, longer
-  than the whole rest of the flow. With and without its data, the merged
-  figures of every unit and every cover point were the same (commit
-  3579c71), and leaving a test out can only lower them.
-- ``bufmgr_random_start``, ``mac_random_start_resets`` and
-  ``mac_random_start_random`` start from a random state of their unit's flops
-  in the simulator. Verilator does not take that option, so under
-  ``make coverage`` they start from its own initial values.
-- ``top_seq_wrap_twice`` (in ``dv/top/tests_long.list``, not in
-  ``make test``) fails. Its stimulus offers the interlink about 105 % of its
-  line rate, so admission refuses frames in the lowest class and the test
-  counts those refusals as losses. The stimulus must be brought under the
-  interlink rate, or the test must expect the admission drops.
-- The decision pipeline takes a record every 3.3 cycles with 64 active nodes
-  and every 14 cycles from a single node (``tables_decide_rate_*``), against
-  the one every two cycles the architecture planned. The set interlock
-  compares all four banks and has no bypass. Both rates are above what three
-  ports of minimum frames need (one every 12.9 cycles), but the margin the
-  plan kept for the host port and for management operations is smaller. At
-  the top level, ``top_worst_rate`` and ``top_worst_rate_shared`` offer the
-  worst same-set load with the host and table reads added. Both pass with
-  the bypass, at 11.86 records per 100 core cycles (5.18 from the one
-  node) and no ingress overflow, so the arrivals, not the pipeline, set
-  that rate. With one-line host frames from the interlink's SAN the
-  pipeline is oversubscribed: the ports and the host's line slots offer
-  20.7 records per 100 cycles, and ``tables_decide_host_burst`` takes 18.1.
-  ``top_worst_rate_short_host`` shows the excess held back at the host
-  (10.40 host frames per 100 cycles instead of 12.5) with no port frame
-  lost. That test is one run of the streams' alignment, and no bound shows
-  that a port's ingress FIFO can never overflow under this load.
-- No top-level test has both LANs out of window while a resynchronization run
-  is open. The per-LAN run rule is checked in the design only by the decision
-  testbench (``tables_decide_both_out``, ``tables_decide_stray_copy``).
-- The descriptor table holds one write-back at a time. A second
-  descriptor corrected while the first write-back still waits behind a
-  commit write is counted but not written back, so its next read corrects
-  and counts it again. No test has met this case, which needs two
-  descriptors with single-bit errors read within a few cycles.
-- ``make formal`` finds its jobs with a search of the whole ``dv`` tree,
-  which also picks up the ``config.sby`` files that earlier runs leave in
-  the jobs' work folders, so the target fails in a tree where a job has run
-  before. ``make formal-ci`` searches only the top of ``dv/formal`` for the
-  buffer-manager jobs and is not affected.
-- Cell conservation is proved without a bound only on 4 cells. On 32 cells
-  the check is bounded at 12 cycles, short of the first release.
-  worst same-set load with the host and table reads added, and pass.
-- A corrected descriptor error is counted but not written back to the
-  descriptor table, so a word with one flipped bit is corrected again on
-  every read.
+  drop-table write waits for admission. With one-line host frames sent with
+  the interlink SAN's address the ports and the host offer 20.7 records per
+  100 core cycles and ``tables_decide_host_burst`` takes 18.1.
+  ``top_worst_rate_short_host`` shows the excess held back at the host (10.40
+  host frames per 100 cycles instead of 12.5) with no port frame lost, but
+  that is one alignment of the streams, and no bound shows that a port's
+  ingress FIFO can never overflow under that load.
 - Supervision frames that the host sends take the highest class, like those
   the box builds, because the admission request cannot tell them apart.
-- The release flow is incomplete. Gate-level simulation of the netlist has
-  not been run, and the routed equivalence proofs cover the unit layouts
-  only, as listed under Equivalence of the routed units. ``make pnr`` lays
-  out the units of the place-and-route build one at a time (results in
-  ``README.rst``), but the whole block has not been assembled and laid out,
-  so the paths between units are timed only by synthesis. Each unit's ports
-  take 40% of the period on either side, as the pins of ``bnl_top`` do,
-  which has not been checked against the units' real neighbours.
-- The routed equivalence proofs start from power-up. A proof from the units'
-  resets reports differences on most units. For the supervision unit they
-  come from a data register with no reset that synthesis tied to a constant,
-  and for the others they have not been traced (see Equivalence of the routed
-  units).
-- The decision pipeline (``bnl_decide``) has no layout of its own. It holds
-  the three hashed tables, each laid out in a run of its own, so its own
-  logic must take the tables as blocks. A trial with the abstracts of the
-  three table runs stopped in the power grid, where the tables' M7 wiring
-  blocks the parent's M6 straps. The tables have to be laid out again as
-  blocks, with fewer routing layers and power pins for the parent, before
-  the decision pipeline can be placed. Until then its own logic has no
-  routed netlist and no equivalence proof.
-- The management unit (``bnl_mgmt``) does not route clean. ``make pnr``
-  leaves 406 spacing faults on M4, all at the signal-pin edge of one of the
-  two ``fakeregfile_128x64`` macros that hold the counters. The macro's pins
-  end 24 nm from its own M4 power stripes, and the router's access wires end
-  too close to those. Every net is routed and both corners meet setup and
-  hold. Via-in-pin access on M4 left the same count, a grid with the macro
-  straps kept off the pin edge left 413, and the platform's grid for blocks
-  with macros routed clean but left both macros unpowered. The counter store
-  may have to move onto another macro.
+- The descriptor table holds one write-back at a time. A second descriptor
+  corrected while the first write-back still waits behind a commit write is
+  counted but not written back, so its next read corrects and counts it
+  again. No test has met this case.
+
+Planted faults and tests
+
+- Planted faults M33 and M36 survive and are left out of ``make mutants-ci``
+  (``MUTANTS_OUT_OF_CI`` in the Makefile), so ``make mutants`` fails on them.
+  M33 serves the port FIFOs in a fixed order instead of round robin, which
+  the interface note does not constrain. M36 makes the port time references
+  lag, and the PTP correction error it causes (4.2 ns in
+  ``top_ptp_residence``) stays within the 6.4 ns bound. Neither has a test or
+  a proof, and both waivers are taken (M20, M27).
+- ``RX_OVERFLOW`` is reached only with the core clock below its specified
+  rate (``top_regs_rx_overflow``, 3.0 ns). Under Verilator that test does not
+  end (the cycle watchdog fired after 4,000,001 core cycles), so
+  ``make coverage`` leaves it out, as it leaves out ``top_skew_full`` for its
+  run time (``COVERAGE_SKIP``). Leaving a test out can only lower the
+  figures.
+- ``bufmgr_random_start``, ``mac_random_start_*`` and ``top_random_start_*``
+  start from random two-state values in the simulator. Verilator does not
+  take that start, so under ``make coverage`` they start from its own
+  initial values.
+- The check in ``top_skew`` that some pair of copies ends in consecutive core
+  cycles depends on the random stream. One more static process in ``bnl_tb``
+  once changed the seeds and the check found 0 close pairs of 150, so it
+  should be made independent of the seeds.
+- The refusal range of ``top_oversubscribed`` rests on allowances of the
+  model (two frames while the queue forms, four past the queues, two per
+  higher class) that the interface note does not state.
+- The register rules that the register tests leave unchecked are listed
+  under Results above.
+
+Proofs
+
+- Cell conservation is proved without a bound only on 4 cells. On 32 cells
+  the check is bounded at 12 cycles, short of the first release.
+- The hashed-table proof leaves out ECC errors and indexed writes of a key
+  that the table holds elsewhere.
+
+Implementation
+
+- The decision pipeline's own logic (``bnl_decide`` without its three hashed
+  tables) has no layout. Each table is laid out in a run of its own, and a
+  trial that took the tables' abstracts as blocks stopped in the power grid,
+  where the tables' M7 wiring blocks the parent's M6 straps. Until the tables
+  are laid out again as blocks, that logic has no routed netlist and no
+  routed equivalence proof.
+- The whole block has not been assembled and laid out, so the paths between
+  units are timed only by synthesis. Each unit's ports take 40% of the
+  period on either side, as the pins of ``bnl_top`` do, which has not been
+  checked against the units' real neighbours.
 - On both builds the core clock passes synthesis only by the tool's estimate
-  of the layout (38 ps to spare on the full-size build, 40 ps on the
-  place-and-route build, ``make synth`` and ``make synth-pnr``). Timed with
-  ideal clocks and wires by fan-out alone they miss by 85 ps (a frame
-  counter of the forwarding unit) and 57 ps, so a layout of the whole block
-  may still miss 1,739 ps. The place-and-route build and the unit layouts
-  of ``make pnr`` predate the change of the hashed-table engine's late
-  bypass and have not been run again.
-- The release flow has not been run: place and route, the routed equivalence
-  proofs, gate-level simulation of the netlist and timing at the slow and fast
-  corners. ``make synth-pnr`` meets 1,739 ps on the place-and-route build by
-  the synthesis tool's estimate of the layout, with 13 ps to spare, in
-  483,018 cells, which is above the 40,000 cells at which the flow must go
-  unit by unit. ``make synth`` meets it on the full-size build with 1 ps to
-  spare, in 471,113 cells, so the margin there is nearly gone. Both are
-  estimates before placement, not timing sign-off.
+  of the layout (``make synth`` and ``make synth-pnr``, figures in
+  ``README.rst``). Timed with ideal clocks and wires by fan-out alone the
+  worst paths miss, so a layout of the whole block may still miss 1,739 ps.
+- The routed equivalence proofs start from power-up (mode replace). A proof
+  from the units' resets reports differences on most units. For the
+  supervision unit they come from a data register with no reset that
+  synthesis tied to a constant, and for the others they have not been traced.
+
+Release
+
+Release 1.0 is not tagged. Every feature of the requirements is present,
+but the duplicate delivery of ``tables_decide_both_lose``, the layout of the
+decision pipeline's own logic and of the whole block, and the two surviving
+planted faults stand against it.
