@@ -528,9 +528,25 @@ module bnl_hash_table_formal
       a_compare_clean : assert (!age_valid[4] || (dut.single_s4 == '0 && dut.double_s4 == '0));
       a_select_clean : assert (!age_valid[5] || (dut.single_s5 == '0 && dut.double_s5 == '0));
       a_target_clean : assert (!age_valid[6] || (dut.single_s6 == '0 && dut.double_s6 == '0));
+
+      // late bypass, loaded with the write
+      for (int b = 0; b < TableBanks; b++) begin
+        assert (dut.late_forward[b] == (dut.write_enable[b]
+                                        && dut.write_set == dut.stage_op[2].sets[b]
+                                        && (dut.stage_op[2].lookup
+                                            || dut.stage_op[2].bank == table_bank_t'(b))));
+      end
+      for (int w = 0; w < TableWays; w++) begin
+        assert (dut.write_enable == '0 || (dut.late_ways[w] == pending_line[w*CodeW+:WayW]
+                                           && !dut.late_single[w] && !dut.late_double[w]));
+      end
+
+      // read view, and the compare view after the pending write
       for (int e = 0; e < NumEntries; e++) begin
         if (read_entry[3][e]) begin
           assert (!age_valid[3] || dut.read_way_q[e] == read_way[3][e]);
+          assert (!age_valid[3]
+                  || dut.way_q[e] == next_way[e/TableWays][age_sets[3][e/TableWays]][e%TableWays]);
         end
         if (read_entry[4][e]) begin
           assert (!age_valid[4] || (dut.way_s4[e] == read_way[4][e]
