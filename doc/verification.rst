@@ -907,7 +907,7 @@ unit's signals show. The helper invariants of an induction are not.
        induction over one cycle with helper invariants. The cover task
        reaches a key written back twice and a key inserted, removed and
        inserted again.
-     - 153 s
+     - 71 s
    * - ``dv/formal/bnl_bufmgr_audit.sby``
      - Cell conservation on 4 cells (1 KiB, the smallest buffer size a build
        takes, in two bitmap words of two) with allocation, release and the
@@ -918,6 +918,7 @@ unit's signals show. The helper invariants of an induction are not.
        uncommitted or live cell. Unbounded, by induction over two steps. The
        cover task reaches a release at step 13, a finished sweep at step 14
        and an orphan reclaimed beside a release at step 19.
+     - 30 s
    * - ``dv/formal/bnl_bufmgr_cells.sby``
      - The same properties with the real owed masks, their clears and
        next-pointer recoveries, and the rules that tie the owed masks to the
@@ -926,25 +927,17 @@ unit's signals show. The helper invariants of an induction are not.
        sweep at step 14, a release at step 15 and a reclaimed orphan at step
        21. On 32 cells (8 KiB) they are bounded at 12 cycles (``bmc``),
        which covers pops, drops, commits, clears and recoveries but not a
-       release (cover step 15).
-     - The leak audit beside allocation and release on 4 cells (1 KiB):
-       free plus allocated cells equal the total, no free cell is held, and
-       neither a release nor an audit reclaim frees an uncommitted or live
-       cell. Bounded at 20 cycles, which includes the first reclaim of an
-       orphan (cover step 19).
-     - 31 s
-   * - ``dv/formal/bnl_bufmgr_cells.sby``
-     - The same cell properties on 32 cells (8 KiB) with allocation, owed
-       masks, release, recoveries and the audit. Bounded at 12 cycles, which
-       covers pops, drops, commits, clears and recoveries, but not a release
-       (the first ends at step 15), so releases and the audit rest on the
-       4-cell job.
-     - 47 s
+       release (cover step 15), so releases and the audit rest on the 4-cell
+       proofs.
+     - 36 s
 
-The wall times are those of one ``make formal`` run, 231 s in all, on a
-shared machine whose load average stayed near 40 on eight cores, so a run on
-two free cores should take less. The four tasks of the table job run two at
-a time, and its cover task is the longest.
+The wall times are those of one ``make formal`` run, 137 s in all and
+passing, on an 8-core machine shared with other work (load average near 2).
+The four tasks of the table job run two at a time, and its cover task is the
+longest (71 s, against 28 s for ``prove``, 25 s for ``prove_node`` and 43 s
+for ``prove_proxy``). The run was made on the commit that brings the table
+harness in line with the split compare stages (``22a35b8``, whose engine is
+that of ``94b4284``).
 
 Both harnesses reduce the descriptor table to the last descriptor written
 per handle with the real read latency, and any answer may come back
@@ -994,35 +987,33 @@ harness's record of which cells a writer holds.
    * - ``bnl_bufmgr_audit.sby`` ``prove``
      - ``smtbmc yices``
      - induction, 2
-     - 36 s
+     - 30 s
    * - ``bnl_bufmgr_audit.sby`` ``cover``
      - ``smtbmc yices``
      - 20
-     - 4 s
+     - 2 s
    * - ``bnl_bufmgr_cells.sby`` ``prove``
      - ``smtbmc yices``
      - induction, 2
-     - 38 s
+     - 35 s
    * - ``bnl_bufmgr_cells.sby`` ``prove_cover``
      - ``smtbmc yices``
      - 24
-     - 7 s
+     - 5 s
    * - ``bnl_bufmgr_cells.sby`` ``bmc``
      - ``abc bmc3``
      - 12
-     - 26 s
+     - 25 s
    * - ``bnl_bufmgr_cells.sby`` ``cover``
      - ``smtbmc yices``
      - 16
      - 10 s
 
-The times are the wall-clock times sby reported in one run of
-``make formal-ci`` (1 minute 51 seconds in all, with the table job) on an
-8-core machine shared with other work, where the tasks of a job run side by
-side. Each buffer-manager job has a time-out of 600 s. sby ends with a
-non-zero status on a failed, undecided or timed-out task, and
-``make formal-ci`` also requires the status file of every buffer-manager task
-to read PASS.
+The times are the wall-clock times sby reported in the ``make formal`` run
+above, where the tasks of a job run two at a time. Each buffer-manager job
+has a time-out of 600 s. sby ends with a non-zero status on a failed,
+undecided or timed-out task, and ``make formal-ci`` also requires the status
+file of every buffer-manager task to read PASS.
 
 The induction on 32 cells did not finish within 12 minutes with yices or 10
 minutes with bitwuzla, and the bounded check reaches 14 cycles only after
@@ -1073,18 +1064,25 @@ the table words it read:
 - the registered line and every later stage hold the words of the sets the
   operation read as the RAM holds them now, with the writes of the bypass
   taken in, and no error flagged;
+- the compare stage's read ways are the words as the RAM holds them now, the
+  late ways are the data of the pending write line, and the late bypass
+  select of a bank is set when the pending write lands on the set of that
+  bank which the operation at the compare reads, so the view that the
+  compare picks is the table after the write;
 - from target selection on, a lookup's target way is the only place among
   its candidate sets that can hold its key;
 - the RAM words stay error-free, every bank's copy of the write line is the
   same, and the pending write leaves no key twice.
 
-Three deliberate faults, each applied to a copy, were run against the
-``prove`` task: an interlock window one slot short, the late bypass taken
-out and the early bypass taken out. Each makes the induction fail: the
-short window at ``a_interlock``, the missing late bypass at the compare
-stage's ways and the missing early bypass at the registered line. From reset,
-a bounded run of the short window with the cover task's inputs reaches a
-write onto a set that a younger read has taken at step 16.
+Three deliberate faults, each applied to a copy of ``22a35b8``, were run
+against the ``prove`` task: an interlock window one slot short, the late
+bypass select held off and the early bypass held off. Each makes the
+induction fail: the short window at ``a_interlock``, the missing late bypass
+at the invariant on its select and the missing early bypass at the
+registered line. From reset, bounded runs with the cover task's inputs
+reach both failures in reachable states at step 16: with the short window a
+write onto a set that a younger read has taken, and with the late bypass held
+off a bypassed write that its select misses.
 
 The ``cover`` task narrows the inputs to lookups of one key through an empty
 table with live entries. It reaches a set read again in the first slot that
