@@ -8,14 +8,16 @@ module fakeram7_64x256 (
     input  logic         ce_in
 );
 
-  logic [255:0] memory[64];
-
-  // Read data is held through a write, as in the RTL model.
-  always_ff @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) memory[addr_in] <= wd_in;
-      else rd_out <= memory[addr_in];
-    end
-  end
+  bnl_macro_sp_model #(
+      .Width(256),
+      .Depth(64)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
 
 endmodule
