@@ -51,15 +51,17 @@ def known_failures():
 
 
 def test_names(column):
-    """The tests column names units (their whole tests.list) and single tests."""
+    """The tests column names units (their whole tests.list, less its known
+    failures, which cannot kill) and single tests."""
     names = []
+    failing = known_failures()
     for item in column.split(","):
         listing = os.path.join(ROOT, "dv", item, "tests.list")
         if os.path.exists(listing):
             with open(listing) as handle:
                 for line in handle:
                     fields = line.split("#", 1)[0].split()
-                    if fields:
+                    if fields and fields[0] not in failing:
                         names.append(fields[0])
         else:
             names.append(item)
