@@ -1602,6 +1602,12 @@ Planted faults and tests
   lag, and the PTP correction error it causes (4.2 ns in
   ``top_ptp_residence``) stays within the 6.4 ns bound. Neither has a test or
   a proof, and both waivers are taken (M20, M27).
+- ``top_commit_traffic`` fails under Verilator in ``make coverage``. After
+  the commit that turns host broadcast forwarding off, the model sees a
+  broadcast frame reach the host that it did not expect. The test passes in
+  the team simulator (``make test``), and the cause, a testbench race or the
+  RTL's commit boundary, has not been traced. It is in
+  ``dv/known_failures.list``, so its coverage data is left out.
 - ``RX_OVERFLOW`` is reached only with the core clock below its specified
   rate (``top_regs_rx_overflow``, 3.0 ns). Under Verilator that test does not
   end (the cycle watchdog fired after 4,000,001 core cycles), so
