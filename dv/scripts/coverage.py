@@ -20,6 +20,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 PASS_MARK = "BNL_TEST_PASS"
 CHECKERS = "rtl/bnl_checkers.f"
 EXCLUSIONS = os.path.join(ROOT, "dv", "coverage_exclusions.txt")
+KNOWN_MISSES = os.path.join(ROOT, "dv", "coverage_known_misses.txt")
 KNOWN_FAILURES = os.path.join(ROOT, "dv", "known_failures.list")
 PLAN = os.path.join(ROOT, "doc", "verification.rst")
 TARGET = 90.0
@@ -455,6 +456,19 @@ def ranges(numbers):
     return ",".join(f"{a}" if a == b else f"{a}-{b}" for a, b in out)
 
 
+def read_known_misses():
+    """Cover points not yet reached, each with its reason (dv/coverage_known_misses.txt)."""
+    known = {}
+    if os.path.exists(KNOWN_MISSES):
+        with open(KNOWN_MISSES) as handle:
+            for line in handle:
+                line = line.strip()
+                if line and not line.startswith("#"):
+                    name, _, reason = line.partition(" ")
+                    known[name] = reason.strip()
+    return known
+
+
 def plan_names():
     """Cover point names given in the test plan's Cover points section."""
     if not os.path.exists(PLAN):
@@ -513,12 +527,20 @@ def report(files, covers, out, uncovered_dir):
                 for number, comment in item["missed_branches"]:
                     handle.write(f"{path}:{number} branch {comment}\n")
 
-    # Cover points by name
+    # Cover points by name. A miss in the known-misses list is reported as known
+    # and does not fail the run, as a listed known failure does not fail a test run.
     out.append("")
-    missed = sorted(key for key, count in covers.items() if count == 0)
-    out.append(f"cover points hit: {len(covers) - len(missed)} of {len(covers)}")
+    known = read_known_misses()
+    missed_all = sorted(key for key, count in covers.items() if count == 0)
+    missed = [key for key in missed_all if key[0] not in known]
+    out.append(f"cover points hit: {len(covers) - len(missed_all)} of {len(covers)}"
+               + (f", {len(missed_all) - len(missed)} known misses" if missed_all != missed
+                  else ""))
     for (name, path), count in sorted(covers.items()):
-        out.append(f"    {'hit' if count else 'MISSED':6s} {count:9d}  {name}  ({path})")
+        state = "hit" if count else ("KNOWN MISS" if name in known else "MISSED")
+        out.append(f"    {state:10s} {count:9d}  {name}  ({path})")
+        if not count and name in known:
+            out.append(f"               {known[name]}")
     absent = []
     names = plan_names()
     if names is None:
