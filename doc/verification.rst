@@ -950,11 +950,14 @@ without line and branch points (they keep their cover points), and
 reason. Files that only the place-and-route build reads (the macro wrappers
 of the RAMs) are not in any testbench and are not counted.
 
-The figures below come from ``make coverage COVERAGE_JOBS=4`` at commit
-790d2fb, over the 128 of 131 tests that passed under Verilator.
-``top_regs_unaligned`` and ``top_regs_flush_held_host`` fail as listed
-below, and ``top_regs_rx_overflow`` fails under Verilator only, so the data
-of all three is left out.
+The figures below come from the ``make coverage`` run (8 jobs) of
+``.ci/run`` on a clean clone of commit 0e825eb, the RTL of this tree, with
+the two exclusions of the RAM models' unreachable zero read applied to its
+merged data afterwards (``coverage.py --summarize``). ``top_commit_traffic``
+failed in that run and is now a listed known failure, so its data is left
+out, as it was there. 179 of the 182 cover points were hit, and the three
+missed ones are listed in ``dv/coverage_known_misses.txt`` and under Known
+issues.
 
 .. list-table::
    :header-rows: 1
@@ -964,20 +967,20 @@ of all three is left out.
      - Lines
      - Branches
    * - ``bufmgr``
-     - 98.1 % (303 of 309)
-     - 97.7 % (296 of 303)
+     - 98.1 % (317 of 323)
+     - 97.8 % (306 of 313)
    * - ``cdc``
      - 97.7 % (42 of 43)
      - 98.3 % (59 of 60)
    * - ``common``
      - 100.0 % (2 of 2)
-     - 100.0 % (8 of 8)
+     - 100.0 % (6 of 6)
    * - ``editor``
      - 99.1 % (109 of 110)
      - 95.8 % (136 of 142)
    * - ``fwd``
      - 99.3 % (134 of 135)
-     - 95.2 % (100 of 105)
+     - 93.6 % (102 of 109)
    * - ``ingress``
      - 98.9 % (187 of 189)
      - 98.1 % (106 of 108)
@@ -985,8 +988,8 @@ of all three is left out.
      - 97.8 % (273 of 279)
      - 97.3 % (181 of 186)
    * - ``mgmt``
-     - 95.8 % (368 of 384)
-     - 94.9 % (297 of 313)
+     - 94.6 % (367 of 388)
+     - 95.6 % (303 of 317)
    * - ``port``
      - 100.0 % (1 of 1)
      - 100.0 % (2 of 2)
@@ -994,14 +997,17 @@ of all three is left out.
      - 100.0 % (89 of 89)
      - 100.0 % (64 of 64)
    * - ``tables``
-     - 99.1 % (445 of 449)
-     - 98.1 % (259 of 264)
+     - 99.8 % (463 of 464)
+     - 98.5 % (270 of 274)
+   * - ``top``
+     - 100.0 % (3 of 3)
+     - no branches
    * - ``tsu``
      - 100.0 % (4 of 4)
      - 100.0 % (8 of 8)
    * - Block
-     - 98.1 % (1957 of 1994)
-     - 97.0 % (1516 of 1563)
+     - 98.1 % (1991 of 2030)
+     - 97.1 % (1543 of 1589)
 
 The top-level model used to take about 35 minutes to build. Two generated
 functions took almost all of it: the testbench's initial block, into which
@@ -1349,9 +1355,10 @@ with its reason in ``dv/mutants/waivers.tsv``. ``dv/mutants/README.rst``
 lists the rows of each of the eleven units and the follow-up of each
 survivor.
 
-The table holds 37 rows, 18 on control lines. Rows M31 to M38 add the port
-MAC, the ingress arbiter and parser, the timestamp unit and the proxy node
-table, two rows each.
+The table holds 36 rows. Rows M31 to M38 add the port MAC, the ingress
+arbiter and parser, the timestamp unit and the proxy node table, two rows
+each. M24 left the table when the compare line it changed was removed from
+the hashed-table engine.
 
 .. list-table::
    :header-rows: 1
@@ -1369,6 +1376,9 @@ table, two rows each.
        (``MUTANTS_OUT_OF_CI``)
      - 32 killed, M35 proved equivalent, M20 and M27 waived, exit 0,
        24 min 06 s of wall time on a less loaded machine
+   * - ``make mutants-ci JOBS=4`` on this tree, every row but M33 and M36
+     - 31 killed, M35 proved equivalent, M20 and M27 waived, exit 0,
+       16 min 18 s of wall time on a shared machine
 
 Netlist and release
 -------------------
@@ -1553,6 +1563,20 @@ Only a finished proof counts as a pass. A missing netlist, a refused job, a
 run over ``EQ_WALL_SECONDS`` (2400 s by default) or an undecided proof fails
 the target.
 
+Run time of CI
+--------------
+
+``.ci/run`` on a clean clone of commit 0e825eb with an empty ``HOME`` ran
+lint, test and elab in about 9 minutes and ``make coverage`` in 1,997 s
+(33 minutes) with 8 jobs, while other jobs shared the machine. That run
+stopped at coverage on ``top_commit_traffic`` (see Known issues). ``make
+formal`` took 4 to 7 minutes and ``make mutants-ci`` 16 minutes with 4 jobs, each
+measured apart on the same tree. The whole of ``make ci`` therefore takes
+about an hour on this 8-core machine, against the half hour CI aims at.
+Coverage is the target that is over, because three top-level models (the
+default, min and max builds) each compile the large testbench, and the top
+model alone took about 14 minutes to compile under that load.
+
 Known issues
 ------------
 
@@ -1625,6 +1649,13 @@ Planted faults and tests
 - The refusal range of ``top_oversubscribed`` rests on allowances of the
   model (two frames while the queue forms, four past the queues, two per
   higher class) that the interface note does not state.
+- Three cover points of the descriptor table's checker are missed
+  (``c_fix_dropped``, ``c_fix_waits``, ``c_stale_correction``). No test
+  lines a corrected descriptor read up with a commit write or a second
+  correction. They are listed in ``dv/coverage_known_misses.txt``, which
+  ``make coverage`` reports without failing.
+- ``make ci`` takes about an hour, against its half-hour aim (Run time of
+  CI). Every target stays in CI.
 - The register rules that the register tests leave unchecked are listed
   under Results above.
 
