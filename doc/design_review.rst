@@ -1,4 +1,5 @@
 Design review
+=============
 
 Before the RTL was written, the plan was worked through concrete cases
 (operations that meet on the same state, full queues, errors and resets in
@@ -32,15 +33,11 @@ tests were written from the interface note.
        an uncommitted or live cell, proved without a bound on 4 cells).
        ``top_ecc_descriptor_single`` runs the audit back to back through a
        whole top-level test under traffic on every port and a descriptor
-       error, and requires every frame intact and nothing reclaimed. It does
-       not force a sweep into the exact cycles of a pick, a drop or a
-       commit, which the proof and the unit tests cover.
-     - ``bufmgr_audit_light``, ``bufmgr_audit_heavy``, and the formal job
-       ``bnl_bufmgr_audit.sby`` (no reclaim of an uncommitted or live cell,
-       bounded at 20 cycles on 4 cells). ``top_ecc_descriptor`` covers in
-       part, with the audit running every 20,000 cycles under traffic, and
-       ``top_audit_traffic`` runs it every 2,000 cycles throughout random
-       traffic on all four ports.
+       error, and requires every frame intact and nothing reclaimed.
+       ``top_audit_traffic`` runs it every 2,000 cycles through random
+       traffic on all four ports, and ``top_ecc_descriptor`` every 20,000
+       cycles. No test forces a sweep into the exact cycles of a pick, a
+       drop or a commit, which the proof and the unit tests cover.
    * - DR-2
      - A DAN restarts its sequence from 30,000 to 0. Both copies are out of
        window, the highest stays, and every frame is delivered twice for
@@ -391,9 +388,10 @@ tests were written from the interface note.
        ``make synth-pnr`` gave 128,993 registers (481,247 cells, 12 ps to
        spare) before and 124,419 registers (473,051 cells, 8 ps to spare)
        after.
-     - The engine and decision tests and the bounded check, unchanged
-       (``tables_engine_*``, ``tables_decide_*``, ``bnl_hash_table.sby``
-       task ``bmc``)
+     - The engine and decision tests, unchanged (``tables_engine_*``,
+       ``tables_decide_*``), and the unbounded proof of unique keys
+       (``bnl_hash_table.sby``), whose invariants check the four ways held
+       after the target choice against the RAM
    * - DR-31
      - A node's last-seen times on both LANs are five ticks old and
        ``NODE_FORGET`` is 1. The interface note has the scrubber remove the
@@ -531,7 +529,3 @@ tests were written from the interface note.
        frame, and only a link loss or a port reset cuts it.
      - ``top_regs_flush_held_host``, ``top_port_disable_lan``,
        ``top_port_disable_lan_b``, ``top_port_disable_interlink``
-     - The engine and decision tests, unchanged (``tables_engine_*``,
-       ``tables_decide_*``), and the unbounded proof of unique keys
-       (``bnl_hash_table.sby``), whose invariants check the four ways held
-       after the target choice against the RAM
