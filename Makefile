@@ -6,13 +6,20 @@ BUILDS := default pnr min max
 
 include tools/tools.mk
 
-.PHONY: ci lint test test-long elab model formal formal-ci coverage mutants mutants-ci synth synth-pnr \
+.PHONY: ci lint lint-docs test test-long elab model formal formal-ci coverage mutants mutants-ci synth synth-pnr \
   synth-check pnr eq gate gate-pnr clean
 
 ci: lint test elab coverage formal mutants-ci
 
 # LINT
-lint: $(BUILDS:%=lint-%)
+# The documents are parsed with warnings as errors, so a table that does not
+# render fails the target.
+DOCS := README.rst $(wildcard doc/*.rst)
+
+lint: $(BUILDS:%=lint-%) lint-docs
+
+lint-docs:
+	$(PYTHON) dv/scripts/check_docs.py $(DOCS)
 
 lint-%:
 	verilator --lint-only -Wall -f rtl/build/$*.f --top-module bnl_top

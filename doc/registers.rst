@@ -1,5 +1,5 @@
 Registers
-=========
+---------
 
 Software reaches the block through a 32-bit AXI4-Lite slave with a 16-bit byte
 address. Every register is one aligned 32-bit word. Fields not listed read as
@@ -7,7 +7,7 @@ zero and ignore writes. The C header ``include/bnl_regs.h`` gives the same
 offsets, field masks and shifts.
 
 Access rules
-------------
+~~~~~~~~~~~~
 
 - An address that holds no register is answered with SLVERR, and a read of it
   returns zero. A write to a read-only register is ignored and answered OKAY.
@@ -20,7 +20,7 @@ Access rules
 - We never clear a register on read.
 
 Shadowed configuration
-----------------------
+~~~~~~~~~~~~~~~~~~~~~~
 
 The configuration registers (offsets 0x020 to 0x0A4, the admission thresholds
 at 0x200 and the scheduler weights at 0x300) are written into a shadow copy.
@@ -35,7 +35,7 @@ Class fields written with a value at or above the number of classes are stored
 as the top class. A scheduler weight written as 0 is stored as 1.
 
 Reset
------
+~~~~~
 
 A core reset returns the shadow and the active configuration to the reset
 values below, clears the interrupt status and enable, the table access
@@ -43,7 +43,7 @@ registers and the error injection, and zeroes every MIB counter. The bus
 interface reset ``rst_bus`` changes no register.
 
 Register map
-------------
+~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -252,7 +252,7 @@ With 1,024 cells and eight classes the reset values are 512, 585, 658, 731,
 804, 877, 950 and 1,024.
 
 STATUS
-------
+~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -274,7 +274,7 @@ STATUS
      - A configuration register was written since the last commit
 
 Interrupts
-----------
+~~~~~~~~~~
 
 Each cause sets its bit in ``IRQ_STATUS`` when it occurs. The bit stays set
 until software writes 1 to it. The ``irq`` output is the OR of
@@ -323,7 +323,7 @@ occurs in the cycle of its clearing write stays set.
      - a single-bit error was corrected in any memory
 
 Table access
-------------
+~~~~~~~~~~~~
 
 Software reads, writes, invalidates and searches the drop, node and proxy
 tables through ``TABLE_CONTROL``, ``TABLE_INDEX`` and ``TABLE_DATA``. The
@@ -362,7 +362,7 @@ with SLVERR. A start with ``table`` set to 3 is refused the same way.
      - RO, the operation met an uncorrectable entry
 
 ECC error injection
--------------------
+~~~~~~~~~~~~~~~~~~~
 
 A write to ``INJECT_CONTROL`` with ``arm`` set arms an injection with the
 fields of that write. The next write to the chosen memory flips ``bit_a`` of
@@ -398,7 +398,7 @@ A write with ``arm`` set and a ``memory`` above 8 is ignored and answered with
 SLVERR.
 
 Time of day
------------
+~~~~~~~~~~~
 
 The time counter T counts nanoseconds with 16 fraction bits and is never
 stepped. Software time of day is T plus the 64-bit offset in
@@ -407,7 +407,7 @@ step is a change of the offset. The snapshot captures T + offset of the cycle
 in which the write is executed.
 
 MIB counters
-------------
+~~~~~~~~~~~~
 
 Every counter is 64 bits wide, counts from zero after a core reset and wraps
 at 2^64. Counters are never cleared by a read. A read of the low word latches
@@ -537,7 +537,7 @@ adapters. The other units count the rest.
      - times each LAN was reported silent
 
 Host stream ports
------------------
+~~~~~~~~~~~~~~~~~
 
 The host sends frames without FCS on the 64-bit AXI4-Stream input. ``tkeep``
 must be contiguous from lane 0 and only the last beat may be short. ``tuser``
@@ -559,7 +559,7 @@ Both are the same on every beat of a packet. Bit 2 is the error flag and is
 meaningful on the last beat only. A packet with it set must be discarded.
 
 Host stream and register resets
--------------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The AXI4-Lite slave and the handshake state of both stream adapters are reset
 by ``rst_bus``. The rest of the block is reset by the core reset. The two may

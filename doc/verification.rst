@@ -1,4 +1,5 @@
 Verification plan
+=================
 
 The block is verified against the interface note by self-checking
 simulation, at the top level and for its hardest units, backed by formal
