@@ -19,6 +19,11 @@ SETTINGS = {
 }
 
 
+# A message quotes the whole block it fails on, which can be a long table.
+def first_line(text):
+    return text.strip().split("\n")[0]
+
+
 def check(path):
     messages = io.StringIO()
     settings = dict(SETTINGS, warning_stream=messages)
@@ -29,12 +34,11 @@ def check(path):
             text, source_path=path, settings_overrides=settings
         )
     except (OSError, UnicodeDecodeError, docutils.utils.SystemMessage) as error:
-        report = messages.getvalue().strip() or str(error)
-        return [report]
+        return [first_line(messages.getvalue()) or first_line(str(error))]
 
     problems = []
     if messages.getvalue().strip():
-        problems.append(messages.getvalue().strip())
+        problems.append(first_line(messages.getvalue()))
     if not document.get("title"):
         problems.append(f"{path}: no document title")
     return problems
