@@ -951,14 +951,13 @@ without line and branch points (they keep their cover points), and
 reason. Files that only the place-and-route build reads (the macro wrappers
 of the RAMs) are not in any testbench and are not counted.
 
-The figures below come from the ``make coverage`` run (8 jobs) of
-``.ci/run`` on a clean clone of commit 0e825eb, the RTL of this tree, with
-the two exclusions of the RAM models' unreachable zero read applied to its
-merged data afterwards (``coverage.py --summarize``). ``top_commit_traffic``
-failed in that run and is now a listed known failure, so its data is left
-out, as it was there. 179 of the 182 cover points were hit, and the three
-missed ones are listed in ``dv/coverage_known_misses.txt`` and under Known
-issues.
+The figures below come from ``make coverage`` with 8 jobs, run by
+``.ci/run`` on a clean clone with the RTL of this tree. The two exclusions of
+the RAM models' unreachable zero read were added after that run and applied
+to its merged data (``coverage.py --summarize``). ``top_commit_traffic``
+failed under Verilator and is a known failure, so its data is left out. 179
+of the 182 cover points were hit, and the three missed ones are listed in
+``dv/coverage_known_misses.txt`` and under Known issues.
 
 .. list-table::
    :header-rows: 1
@@ -1010,45 +1009,21 @@ issues.
      - 98.1 % (1991 of 2030)
      - 97.1 % (1543 of 1589)
 
-The top-level model used to take about 35 minutes to build. Two generated
-functions took almost all of it: the testbench's initial block, into which
-Verilator inlines every test task (a coroutine of about 200,000 lines), and
-the SECDED decoder of the node table, which Verilator's DFG pass folds into
-one expression of 120,000 lines. Compiled alone, the testbench file took 132
-CPU seconds at ``-O0``, and Verilator's default ``-Os`` had not finished it
-after 406 CPU seconds. The build now turns DFG off, compiles C++ files over
-4 MB at ``-O0`` and the rest at ``-O1``, and keeps line and branch points out
-of testbench files. The C++ builds and the test runs share one pool of
-``COVERAGE_JOBS`` slots (a make jobserver). At most two models are compiled
-at once, the top-level model first, and the longest tests of an earlier run
-in the same build folder are started first.
+Two generated functions dominate the build of the top-level model. The
+testbench's initial block, into which Verilator inlines every test task, is a
+coroutine of about 200,000 lines, and Verilator's DFG pass folds the node
+table's SECDED decoder into one expression of 120,000 lines. Compiled alone,
+the testbench file takes 132 CPU seconds at ``-O0`` and had not finished
+after 406 CPU seconds at Verilator's default ``-Os``. The build therefore
+turns DFG off, compiles C++ files over 4 MB at ``-O0`` and the rest at
+``-O1``, and keeps line and branch points out of testbench files.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 34 22 22
-
-   * - Phase of ``make coverage COVERAGE_JOBS=4`` (ba4b826)
-     - Wall time
-     - CPU time
-   * - Verilator, 14 testbenches
-     - 44 s
-     - 46 s
-   * - C++ builds (top-level model alone)
-     - 575 s (296 s)
-     - 740 s (281 s)
-   * - 124 test runs
-     - 503 s
-     - 568 s
-   * - Whole flow, phases overlapping
-     - 638 s
-     - 1,354 s
-
-The machine was shared with other jobs during the measurement (load average
-35 to 40 on 8 cores), so the wall times are well above what the CPU times
-need. Spread over 8 jobs, the CPU time comes to about 3 minutes, a bound that
-was not measured. The path through the top-level model (its Verilator run,
-its C++ build with the large file at ``-O0`` and its longest test) sets the
-floor.
+The C++ builds and the test runs share one pool of ``COVERAGE_JOBS`` slots
+(a make jobserver). At most two models are compiled at once, the top-level
+model first, and the longest tests of an earlier run in the same build
+folder are started first. The path through the top-level model (its
+Verilator run, its C++ build and its longest test) sets the floor of the
+run time.
 
 Formal
 ------
@@ -1100,13 +1075,11 @@ unit's signals show. The helper invariants of an induction are not.
        proofs.
      - 36 s
 
-The wall times are those of one ``make formal`` run, 137 s in all and
-passing, on an 8-core machine shared with other work (load average near 2).
-The four tasks of the table job run two at a time, and its cover task is the
-longest (71 s, against 28 s for ``prove``, 25 s for ``prove_node`` and 43 s
-for ``prove_proxy``). The run was made on the commit that brings the table
-harness in line with the split compare stages (``22a35b8``, whose engine is
-that of ``94b4284``).
+The wall times are those of one passing ``make formal`` run on the RTL of
+this tree, 137 s in all, on an 8-core machine shared with other work (load
+average near 2). The four tasks of the table job run two at a time, and its
+cover task is the longest (71 s, against 28 s for ``prove``, 25 s for
+``prove_node`` and 43 s for ``prove_proxy``).
 
 Both harnesses reduce the descriptor table to the last descriptor written
 per handle with the real read latency, and any answer may come back
@@ -1179,10 +1152,8 @@ harness's record of which cells a writer holds.
      - 10 s
 
 The times are the wall-clock times sby reported in the ``make formal`` run
-above, where the tasks of a job run two at a time. Each buffer-manager job
-has a time-out of 600 s. sby ends with a non-zero status on a failed,
-undecided or timed-out task, and ``make formal-ci`` also requires the status
-file of every buffer-manager task to read PASS.
+above, where the tasks of a job run two at a time. The buffer-manager jobs
+carry a time-out of 600 s of their own, above the target's limit of 300 s.
 
 The induction on 32 cells did not finish within 12 minutes with yices or 10
 minutes with bitwuzla, and the bounded check reaches 14 cycles only after
@@ -1243,8 +1214,8 @@ the table words it read:
 - the RAM words stay error-free, every bank's copy of the write line is the
   same, and the pending write leaves no key twice.
 
-Three deliberate faults, each applied to a copy of ``22a35b8``, were run
-against the ``prove`` task: an interlock window one slot short, the late
+Three deliberate faults, each applied to a copy of the engine with the
+split compare stages, were run against the ``prove`` task: an interlock window one slot short, the late
 bypass select held off and the early bypass held off. Each makes the
 induction fail: the short window at ``a_interlock``, the missing late bypass
 at the invariant on its select and the missing early bypass at the
@@ -1335,31 +1306,24 @@ earlier finding that one run shared by both LANs fails is repeated by
 Mutants
 -------
 
-``dv/mutants/draw.py`` draws RTL lines at random from the chosen units (with
-a fixed seed) and plants one fault from a fixed list of operator changes on
-each, half of them on control lines, appending each with its old text, new
-text and the tests expected to catch it to ``dv/mutants/mutants.tsv``. These
-are deliberate test bugs. ``dv/mutants/run.py`` (``make mutants``) applies
-each one to a copy of the repository, never to the design, and runs the
-unit's tests on the copy. A mutant is killed when a test fails by a check or
-by its cycle watchdog. A copy that does not build, or a run stopped by the
-wall-clock limit, is reported as such and is not a kill. A survivor gets a new
-test or a proof of equivalence, and at most two are waived, each with its
-reason in ``dv/mutants/waivers.tsv``. The table holds 28 mutants. M24 left
-it when the hashed-table engine's key compare, the line it changed, was
-rewritten for the late bypass.
-row's tests on the copy. A mutant is killed when a test fails by a check, an
-assertion or its cycle watchdog. A copy that does not build, or a run stopped
-by the wall-clock limit, is reported as such and is not a kill. A survivor
-gets a new test or a proof of equivalence, and at most two are waived, each
-with its reason in ``dv/mutants/waivers.tsv``. ``dv/mutants/README.rst``
-lists the rows of each of the eleven units and the follow-up of each
-survivor.
+``dv/mutants/mutants.tsv`` holds planted faults, which are deliberate test
+bugs. ``dv/mutants/draw.py`` drew their RTL lines at random from the units
+(with a fixed seed) and planted one fault from a fixed list of operator
+changes on each, half of them on control lines. Each row gives the old text,
+the new text and the tests expected to catch it. ``dv/mutants/run.py``
+(``make mutants``) applies each row to a copy of the repository, never to the
+design, and runs the row's tests on the copy.
 
-The table holds 36 rows. Rows M31 to M38 add the port MAC, the ingress
-arbiter and parser, the timestamp unit and the proxy node table, two rows
-each. M24 left the table when the compare line it changed was removed from
-the hashed-table engine.
+A mutant is killed when a test fails by a check, an assertion or its cycle
+watchdog. A copy that does not build, or a run stopped by the wall-clock
+limit, is reported as such and is not a kill. A survivor gets a new test or
+a proof of equivalence, and at most two are waived, each with its reason in
+``dv/mutants/waivers.tsv``. ``dv/mutants/README.rst`` lists the rows of each
+of the eleven units and the follow-up of each survivor.
+
+The table holds 36 rows, M01 to M38 without M07 and M24. Both left it because
+the line they changed is gone from the RTL. ``make mutants-ci`` runs every row
+but M33 and M36 (``MUTANTS_OUT_OF_CI``).
 
 .. list-table::
    :header-rows: 1
@@ -1367,22 +1331,49 @@ the hashed-table engine.
 
    * - Run
      - Result
-   * - ``make mutants JOBS=3``, all 37 rows
-     - 31 killed, 6 survived (M20 and M27 waived, M33, M35, M36, M37),
-       48 min 46 s of wall time on a shared machine
-   * - ``dv/mutants/run.py --rows M35,M37``, after the follow-up
-     - M37 killed by ``top_regs_access``, M35 proved equivalent by
-       ``dv/mutants/equiv/M35.sby``
-   * - ``make mutants-ci JOBS=3``, every row but M33 and M36
-       (``MUTANTS_OUT_OF_CI``)
-     - 32 killed, M35 proved equivalent, M20 and M27 waived, exit 0,
-       24 min 06 s of wall time on a less loaded machine
-   * - ``make mutants-ci JOBS=4`` on this tree, every row but M33 and M36
-     - 31 killed, M35 proved equivalent, M20 and M27 waived, exit 0,
-       16 min 18 s of wall time on a shared machine
+   * - ``make mutants-ci JOBS=4``, 34 rows
+     - 31 killed, M35 proved equivalent by ``dv/mutants/equiv/M35.sby``,
+       M20 and M27 waived, exit 0, 16 min 18 s of wall time on a shared
+       machine
+   * - ``make mutants``, 36 rows
+     - not run on this tree. M33 and M36 survived its last run and have no
+       test or proof since (see Known issues).
 
-Netlist and release
--------------------
+Synthesis, netlist simulation and layout
+----------------------------------------
+
+``make synth`` synthesizes the full-size build and ``make synth-pnr`` the
+place-and-route build, each timed at 575 MHz for the core and 156.25 MHz for
+the ports. The clock figures are in the README. Registers are counted in the
+cells below, and every RAM macro is a platform fakeram or fakeregfile.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Registers
+     - Macros
+     - Make target
+   * - Full size (``rtl/build/default.f``)
+     - 459,293
+     - 108,784
+     - 145
+     - ``make synth``
+   * - Place and route (``rtl/build/pnr.f``)
+     - 480,633
+     - 126,482
+     - 41
+     - ``make synth-pnr``
+
+Synthesis also times the core clock with ideal clocks and wires estimated
+by fan-out alone, before any repair. By that count the worst path misses
+1,739 ps by 211 ps on the full-size build (the owed masks of the buffer
+manager) and by 130 ps on the place-and-route build (the ingress time
+stamps).
+
+``make synth-check`` finds no path from an input pin to an output pin of
+either netlist.
 
 ``make gate`` runs the synthesized netlist of the full-size build with the
 ASAP7 cell models and our own behavioural models of the RAM macros
@@ -1393,13 +1384,160 @@ the resets as ``bnl_tb`` does and then requires every control output (the
 ready and valid outputs, ``irq`` and the XGMII control lanes) to be known for
 4,000 core cycles and the XGMII transmit lanes to be idle. With the resets
 never asserted the same check fails, which shows that it can. ``make
-gate-pnr`` does the same on the place-and-route build.
+gate-pnr`` does the same on the place-and-route build. Both tests pass on
+the full-size netlist.
 
-``make synth-check`` finds no path from an input pin to an output pin of
-either netlist. ``make pnr`` lays out the twelve units of the place-and-route
-build alone, and all twelve pass (``README.rst``). The decision pipeline's
-own logic has no run, as the Known issues say. The equivalence proofs of the
-routed units are described below.
+Unit layouts
+~~~~~~~~~~~~
+
+``make pnr`` lays out the units of the place-and-route build (1,024 drop, 256
+node and 128 proxy entries, a 64 KiB buffer and eight classes) one at a time,
+each from the same settings (``syn/config.mk``) and constraints
+(``syn/bnl_unit.sdc``), at the slow (WC) and fast (BC) corners. A unit passes
+with every net routed, no router DRC violation and no negative setup or hold
+slack at either corner. The decision pipeline's own logic has no run (see
+Known issues).
+
+Each row below is one run of ``make pnr`` on this tree, with ``NUM_CORES`` at
+2 and four runs at a time on a shared machine, so the wall times are rough.
+Cells are counted after layout without fill, tap and decap cells, and the
+slack columns give the worst slack and the total negative slack in
+picoseconds. Eleven of the twelve units pass. The buffer manager misses WC
+setup by 50.7 ps (total negative slack 101.4 ps).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Wall time
+     - Result
+   * - Time stamps (``bnl_tsu``)
+     - 2,368
+     - 0
+     - 99.8 / 0.0
+     - 23.4 / 0.0
+     - 589.3 / 0.0
+     - 29.6 / 0.0
+     - 0
+     - 0.4 min
+     - pass
+   * - Supervision (``bnl_sup``)
+     - 2,663
+     - 0
+     - 290.0 / 0.0
+     - 27.1 / 0.0
+     - 694.8 / 0.0
+     - 35.0 / 0.0
+     - 0
+     - 0.4 min
+     - pass
+   * - Ingress (``bnl_ingress``)
+     - 13,045
+     - 0
+     - 1.5 / 0.0
+     - 34.9 / 0.0
+     - 179.3 / 0.0
+     - 33.7 / 0.0
+     - 0
+     - 0.7 min
+     - pass
+   * - LAN port (``bnl_port``, A and B)
+     - 23,153
+     - 0
+     - 582.0 / 0.0
+     - 12.6 / 0.0
+     - 810.8 / 0.0
+     - 23.8 / 0.0
+     - 0
+     - 0.8 min
+     - pass
+   * - Interlink port (``bnl_port``)
+     - 23,081
+     - 0
+     - 575.9 / 0.0
+     - 24.4 / 0.0
+     - 809.2 / 0.0
+     - 25.4 / 0.0
+     - 0
+     - 0.8 min
+     - pass
+   * - Egress editor (``bnl_editor``)
+     - 31,709
+     - 0
+     - 136.3 / 0.0
+     - 43.3 / 0.0
+     - 230.8 / 0.0
+     - 24.0 / 0.0
+     - 0
+     - 0.9 min
+     - pass
+   * - Management (``bnl_mgmt``)
+     - 36,546
+     - 2
+     - 38.9 / 0.0
+     - 43.4 / 0.0
+     - 210.1 / 0.0
+     - 10.4 / 0.0
+     - 0
+     - 1.1 min
+     - pass
+   * - Drop table, 1,024 entries
+     - 49,874
+     - 8
+     - 90.2 / 0.0
+     - 29.5 / 0.0
+     - 594.9 / 0.0
+     - 18.3 / 0.0
+     - 0
+     - 1.6 min
+     - pass
+   * - Buffer manager (``bnl_bufmgr``), 64 KiB
+     - 80,225
+     - 9
+     - -50.7 / -101.4
+     - 50.8 / 0.0
+     - 117.4 / 0.0
+     - 6.5 / 0.0
+     - 0
+     - 2.3 min
+     - fail
+   * - Forwarding (``bnl_fwd``)
+     - 79,407
+     - 0
+     - 166.9 / 0.0
+     - 58.0 / 0.0
+     - 248.3 / 0.0
+     - 26.5 / 0.0
+     - 0
+     - 1.7 min
+     - pass
+   * - Proxy table, 128 entries
+     - 85,475
+     - 0
+     - 63.4 / 0.0
+     - 49.1 / 0.0
+     - 582.7 / 0.0
+     - 17.4 / 0.0
+     - 0
+     - 2.1 min
+     - pass
+   * - Node table, 256 entries
+     - 96,755
+     - 16
+     - 53.7 / 0.0
+     - 43.6 / 0.0
+     - 576.9 / 0.0
+     - 13.3 / 0.0
+     - 0
+     - 4.8 min
+     - pass
 
 Equivalence of the routed units
 -------------------------------
@@ -1424,7 +1562,8 @@ don't-care, so the netlist must agree whatever it holds. Note the limits of
 the claim:
 
 - The ports have two clocks, so their proofs run without the check for
-  pulses on clocks and resets, and the clock-domain crossings are not judged.
+  pulses on clocks and resets (the pulse check column below), and the
+  clock-domain crossings are not judged.
   The crossing FIFOs are covered by the ``cdc_fifo_*`` stress tests in
   simulation.
 - The single-clock units run with that check on, but it is only a guard and
@@ -1451,8 +1590,9 @@ budget of 3 s ended with no answer and failed as well.
 
 Results of ``make eq`` (with ``EQ_PNR_DIR`` set to the folder of the layout
 runs) are listed below, for the layouts that ``make pnr`` made of the RTL of
-this tree. Every unit of ``PNR_UNITS`` had a routed netlist and passed. The decision pipeline outside its three tables has no layout, so it
-has no proof. Wall times are on a loaded shared machine with two solver threads.
+this tree. Every unit of ``PNR_UNITS`` had a routed netlist and passed. The
+decision pipeline outside its three tables has no layout, so it has no
+proof. Wall times are on a loaded shared machine with two solver threads.
 Cells are the standard cells of the final netlist, and the hash is the first
 12 digits of the netlist's SHA-256, because the layouts are not kept in the
 repository.
@@ -1467,7 +1607,7 @@ repository.
      - Netlist SHA-256
      - Result
      - Wall time
-     - Glitch check
+     - Pulse check
    * - ``tsu``
      - ``bnl_tsu``
      - 2,368, 0
@@ -1567,8 +1707,8 @@ the target.
 Run time of CI
 --------------
 
-``.ci/run`` on a clean clone of commit 0e825eb with an empty ``HOME`` ran
-lint, test and elab in about 9 minutes and ``make coverage`` in 1,997 s
+``.ci/run`` on a clean clone with the RTL of this tree and an empty ``HOME``
+ran lint, test and elab in about 9 minutes and ``make coverage`` in 1,997 s
 (33 minutes) with 8 jobs, while other jobs shared the machine. That run
 stopped at coverage on ``top_commit_traffic`` (see Known issues). ``make
 formal`` took 4 to 7 minutes and ``make mutants-ci`` 16 minutes with 4 jobs, each
@@ -1586,6 +1726,7 @@ its ``tests.list`` and in ``dv/known_failures.list``, so ``make test``
 reports it without failing.
 
 Discard rules and throughput
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 - ``tables_decide_both_lose`` fails. The discard rules let a copy through
   twice when both LANs lose alternate frames after a sequence jump of half
@@ -1619,6 +1760,7 @@ Discard rules and throughput
   again. No test has met this case.
 
 Planted faults and tests
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 - Planted faults M33 and M36 survive and are left out of ``make mutants-ci``
   (``MUTANTS_OUT_OF_CI`` in the Makefile), so ``make mutants`` fails on them.
@@ -1661,6 +1803,7 @@ Planted faults and tests
   under Results above.
 
 Proofs
+~~~~~~
 
 - Cell conservation is proved without a bound only on 4 cells. On 32 cells
   the check is bounded at 12 cycles, short of the first release.
@@ -1668,6 +1811,7 @@ Proofs
   that the table holds elsewhere.
 
 Implementation
+~~~~~~~~~~~~~~
 
 - The decision pipeline's own logic (``bnl_decide`` without its three hashed
   tables) has no layout. Each table is laid out in a run of its own, and a
@@ -1679,18 +1823,23 @@ Implementation
   units are timed only by synthesis. Each unit's ports take 40% of the
   period on either side, as the pins of ``bnl_top`` do, which has not been
   checked against the units' real neighbours.
-- On both builds the core clock passes synthesis only by the tool's estimate
-  of the layout (``make synth`` and ``make synth-pnr``, figures in
-  ``README.rst``). Timed with ideal clocks and wires by fan-out alone the
-  worst paths miss, so a layout of the whole block may still miss 1,739 ps.
-- The routed equivalence proofs start from power-up (mode replace). A proof
-  from the units' resets reports differences on most units. For the
+- The buffer manager's layout misses WC setup by 50.7 ps (``make pnr``,
+  Unit layouts), so it fails, and the release check of no negative slack is
+  not met.
+- On both builds the core clock passes synthesis only by the synthesis
+  estimate of the layout (``make synth`` and ``make synth-pnr``). Timed with
+  ideal clocks and wires by fan-out alone the worst paths miss, so a layout
+  of the whole block may still miss 1,739 ps.
+- The routed equivalence proofs start from power-up. A proof from the
+  units' resets reports differences on most units. For the
   supervision unit they come from a data register with no reset that
   synthesis tied to a constant, and for the others they have not been traced.
 
 Release
+~~~~~~~
 
 Release 1.0 is not tagged. Every feature of the requirements is present,
-but the duplicate delivery of ``tables_decide_both_lose``, the layout of the
-decision pipeline's own logic and of the whole block, and the two surviving
-planted faults stand against it.
+but the duplicate delivery of ``tables_decide_both_lose``, the buffer
+manager's negative setup slack, the layout of the decision pipeline's own
+logic and of the whole block, and the two surviving planted faults stand
+against it.
