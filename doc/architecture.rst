@@ -711,7 +711,7 @@ step.
 
 The total leaves more than half of the 96-cycle requirement as margin.
 
-``top_latency`` in ``make test`` measures 36 port cycles, 20 µs after
+``top_latency`` in ``make test`` measures 34 port cycles, 20 µs after
 power-up so that the tables have cleared. ``mac_latency`` measures 4.5 port
 cycles from the terminate to the last word in the ingress FIFO, and 8.5 from
 the first word in the egress FIFO to the start word on the pins.
@@ -744,4 +744,4 @@ under 3.5 ns over the receive and transmit sides together. Truncating T to
 16 fraction bits adds under 0.1 ns. The lane term is exact, and all fixed
 pipeline depths are constants in the formulas, so the total stays under
 3.6 ns. ``top_ptp_residence`` in ``make test`` measures a largest error of
-1.631 ns at the pins over every copy of its Sync frames.
+1.576 ns at the pins over every copy of its Sync frames.

@@ -124,7 +124,7 @@ tests were written from the interface note.
        twice the 32-bit budget at 575 MHz.
      - medium
      - 32-bit parts with registered carries, read through matching delays.
-     - the synthesis timing run at 575 MHz (not yet run)
+     - ``make synth``, which meets 575 MHz by the synthesis layout estimate
    * - DR-12
      - A fast source wraps its sequence within the forget time, and a new
        copy hits the stale entry of the earlier wrap and is lost.
