@@ -674,9 +674,9 @@ These top-level tests are planned and not yet written:
 Results
 -------
 
-These figures come from the logs of ``make test`` at commit f257f3a, and
-those of the last five rows from ``make test`` and ``make test-long`` at
-commits ed222e5 and e6035fb (the two live failure tests). They shift a little as the RTL changes.
+Each figure below was printed by its test on this tree, in a run of these
+tests by the runner of ``make test``. The latency, PTP, rate and gap figures
+are given with the budgets in the architecture note.
 
 .. list-table::
    :header-rows: 1
@@ -697,13 +697,13 @@ commits ed222e5 and e6035fb (the two live failure tests). They shift a little as
      - The dissector checked 486 frames, 36 of them supervision frames, with
        no error and no LAN frame left undecoded.
    * - ``top_worst_rate``
-     - 68,733 records in 579,688 core cycles, 11.86 per 100 cycles, of which
+     - 68,731 records in 579,688 core cycles, 11.86 per 100 cycles, of which
        5.18 are the DAN's and 4.09 the host's. The two LANs' copies ended in
        the same core cycle at times. No ingress overflow, no DAN frame lost
-       or duplicated, and all 48,952 frames missing on the LANs refused by
+       or duplicated, and all 48,947 frames missing on the LANs refused by
        admission.
    * - ``top_worst_rate_shared``
-     - 11.86 records per 100 core cycles, one proxy entry taking 38,728
+     - 11.86 records per 100 core cycles, one proxy entry taking 38,731
        interlink and host records (one per 15 cycles), with the same
        outcome.
    * - ``top_worst_rate_short_host``
@@ -720,19 +720,6 @@ commits ed222e5 and e6035fb (the two live failure tests). They shift a little as
      - 5,500 frames, 3,001 of them lost on LAN A in the same way. None lost
        or duplicated at the interlink and no eviction. LAN A flushed 31
        frames, refused 1,640 and stomped one.
-   * - ``top_seq_wrap_twice``
-     - 140,000 frames with 6,924 LAN B copies lost, 5 evictions, no unique
-       frame lost and no extra delivery.
-
-The figures below come from ``make test`` on the tree that added these
-tests.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Result
    * - ``top_egress_link_drop``
      - Terminate 7 port cycles after the fourth local fault sequence, with a
        bound of 16 (6 after the fourth remote fault sequence in
@@ -741,31 +728,21 @@ tests.
    * - ``top_oversubscribed``
      - Of 3,375 frames offered to each LAN, LAN A refused 506 and LAN B 505,
        all in class 0, against a range of 496 to 581. Higher-class frames
-       waited at most 10.2 frame times (bound 18), and class 0 frames up to
-       232.3.
+       waited at most 10.1 frame times (bound 18), and class 0 frames up to
+       232.1.
    * - ``top_min_oversubscribed``
      - Two classes: LAN A refused 507 and LAN B 506 against 498 to 581.
        Class 1 waited at most 9.3 frame times (bound 16), class 0 up to 107.0.
    * - ``top_min_skew_evict``
      - 2,048 frames of skew on 1,024 drop entries: 3,048 evictions (1,024 at
        least), 2,036 frames delivered twice and none three times.
-
-The figures below come from ``make test-NAME`` runs of the port, table,
-reset and audit tests on the tree that added them.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Result
    * - ``top_port_disable_lan``, ``top_port_disable_lan_shared``,
        ``top_port_disable_lan_b``
-     - The disable landed 424 to 432 bytes into frame 7 of 12. That frame
+     - The disable landed 432 bytes into frame 7 of 12. That frame
        finished whole with a good FCS, 4 frames were flushed, 20 refused and
        15 dropped at the MAC.
    * - ``top_port_disable_interlink``
-     - The disable landed 432 bytes into frame 8 of 12. It finished whole,
+     - The disable landed 440 bytes into frame 8 of 12. It finished whole,
        3 frames were flushed, 20 refused and 15 dropped at the MAC.
    * - ``top_port_disable_brief``
      - LAN A sent 7 of the 12 queued frames and flushed 5.
@@ -802,22 +779,6 @@ reset and audit tests on the tree that added them.
    * - ``top_audit_traffic``
      - 292 reads of ``FREE_CELLS`` under traffic, at most 38 cells
        allocated, no cell reclaimed and no frame lost.
-
-Compiling and starting a short test (``top_commit_pending``) took 4.7 s of
-wall time on the default build, 6.5 s on the min build and 6.1 s on the max
-build. The longest run of the min and max folders is
-``top_max_skew_line_rate``, which took 26 to 92 s of wall time in three
-runs with two tests at once, depending on the load of the machine.
-
-The register test figures below come from runs of the named tests by
-``tools/run_tests.py`` on the tree of the mutant results.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Result
    * - ``top_regs_rx_overflow``
      - With a 3.0 ns core clock, 77 of 300 line-rate frames overflowed on
        LAN A and 73 on LAN B, and every other frame was received.
@@ -829,8 +790,16 @@ The register test figures below come from runs of the named tests by
        interlink frames without a cell. A supervision interval of one tick
        built 8 frames in 150 µs, each sent on both LANs.
 
-The latency, PTP, rate and gap figures are given with the budgets in the
-architecture note.
+``make test-long`` has not been run on this tree. In its last run, on an
+earlier RTL, ``top_seq_wrap_twice`` sent 140,000 frames with 6,924 LAN B
+copies lost, counted 5 evictions, and lost no unique frame and delivered
+none twice.
+
+Compiling and starting a short test (``top_commit_pending``) took 4.7 s of
+wall time on the default build, 6.5 s on the min build and 6.1 s on the max
+build. The longest run of the min and max folders is
+``top_max_skew_line_rate``, which took 26 to 92 s of wall time in three
+runs with two tests at once, depending on the load of the machine.
 
 The register tests leave these rules of the register note unchecked: a
 write to the table access registers while ``busy`` is set (refused with
