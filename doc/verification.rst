@@ -928,55 +928,24 @@ failed under Verilator and is a known failure, so its data is left out. 179
 of the 182 cover points were hit, and the three missed ones are listed in
 ``dv/coverage_known_misses.txt`` and under Known issues.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 26 26
-
-   * - Unit
-     - Lines
-     - Branches
-   * - ``bufmgr``
-     - 98.1 % (317 of 323)
-     - 97.8 % (306 of 313)
-   * - ``cdc``
-     - 97.7 % (42 of 43)
-     - 98.3 % (59 of 60)
-   * - ``common``
-     - 100.0 % (2 of 2)
-     - 100.0 % (6 of 6)
-   * - ``editor``
-     - 99.1 % (109 of 110)
-     - 95.8 % (136 of 142)
-   * - ``fwd``
-     - 99.3 % (134 of 135)
-     - 93.6 % (102 of 109)
-   * - ``ingress``
-     - 98.9 % (187 of 189)
-     - 98.1 % (106 of 108)
-   * - ``mac``
-     - 97.8 % (273 of 279)
-     - 97.3 % (181 of 186)
-   * - ``mgmt``
-     - 94.6 % (367 of 388)
-     - 95.6 % (303 of 317)
-   * - ``port``
-     - 100.0 % (1 of 1)
-     - 100.0 % (2 of 2)
-   * - ``sup``
-     - 100.0 % (89 of 89)
-     - 100.0 % (64 of 64)
-   * - ``tables``
-     - 99.8 % (463 of 464)
-     - 98.5 % (270 of 274)
-   * - ``top``
-     - 100.0 % (3 of 3)
-     - no branches
-   * - ``tsu``
-     - 100.0 % (4 of 4)
-     - 100.0 % (8 of 8)
-   * - Block
-     - 98.1 % (1991 of 2030)
-     - 97.1 % (1543 of 1589)
+===========  =====================  =====================
+Unit         Lines                  Branches
+===========  =====================  =====================
+``bufmgr``   98.1 % (317 of 323)    97.8 % (306 of 313)
+``cdc``      97.7 % (42 of 43)      98.3 % (59 of 60)
+``common``   100.0 % (2 of 2)       100.0 % (6 of 6)
+``editor``   99.1 % (109 of 110)    95.8 % (136 of 142)
+``fwd``      99.3 % (134 of 135)    93.6 % (102 of 109)
+``ingress``  98.9 % (187 of 189)    98.1 % (106 of 108)
+``mac``      97.8 % (273 of 279)    97.3 % (181 of 186)
+``mgmt``     94.6 % (367 of 388)    95.6 % (303 of 317)
+``port``     100.0 % (1 of 1)       100.0 % (2 of 2)
+``sup``      100.0 % (89 of 89)     100.0 % (64 of 64)
+``tables``   99.8 % (463 of 464)    98.5 % (270 of 274)
+``top``      100.0 % (3 of 3)       no branches
+``tsu``      100.0 % (4 of 4)       100.0 % (8 of 8)
+Block        98.1 % (1991 of 2030)  97.1 % (1543 of 1589)
+===========  =====================  =====================
 
 Two generated functions dominate the build of the top-level model. The
 testbench's initial block, into which Verilator inlines every test task, is a
@@ -1087,38 +1056,16 @@ the rules on live frames are checked there too (``a_live_cells_allocated``,
 ``a_release_spares_live``, ``a_reclaim_spares_live``). The rest need the
 harness's record of which cells a writer holds.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 34 16 16 34
-
-   * - Job and task
-     - Engine
-     - Depth
-     - Run time
-   * - ``bnl_bufmgr_audit.sby`` ``prove``
-     - ``smtbmc yices``
-     - induction, 2
-     - 30 s
-   * - ``bnl_bufmgr_audit.sby`` ``cover``
-     - ``smtbmc yices``
-     - 20
-     - 2 s
-   * - ``bnl_bufmgr_cells.sby`` ``prove``
-     - ``smtbmc yices``
-     - induction, 2
-     - 35 s
-   * - ``bnl_bufmgr_cells.sby`` ``prove_cover``
-     - ``smtbmc yices``
-     - 24
-     - 5 s
-   * - ``bnl_bufmgr_cells.sby`` ``bmc``
-     - ``abc bmc3``
-     - 12
-     - 25 s
-   * - ``bnl_bufmgr_cells.sby`` ``cover``
-     - ``smtbmc yices``
-     - 16
-     - 10 s
+========================================  ================  ============  ========
+Job and task                              Engine            Depth         Run time
+========================================  ================  ============  ========
+``bnl_bufmgr_audit.sby`` ``prove``        ``smtbmc yices``  induction, 2  30 s
+``bnl_bufmgr_audit.sby`` ``cover``        ``smtbmc yices``  20            2 s
+``bnl_bufmgr_cells.sby`` ``prove``        ``smtbmc yices``  induction, 2  35 s
+``bnl_bufmgr_cells.sby`` ``prove_cover``  ``smtbmc yices``  24            5 s
+``bnl_bufmgr_cells.sby`` ``bmc``          ``abc bmc3``      12            25 s
+``bnl_bufmgr_cells.sby`` ``cover``        ``smtbmc yices``  16            10 s
+========================================  ================  ============  ========
 
 The times are the wall-clock times sby reported in the ``make formal`` run
 above, where the tasks of a job run two at a time. The buffer-manager jobs
@@ -1231,34 +1178,15 @@ the variant ``BothLose`` allows, the model finds a copy delivered twice
 after a restart (see Known issues). The model's pass therefore covers
 losses on one LAN at a time only.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 30 20 20
-
-   * - Model (``make model``)
-     - Result
-     - States
-     - Time
-   * - ``decision_pipe``
-     - no error, complete
-     - 564,015
-     - 49 s
-   * - ``prp_discard``
-     - no error, complete
-     - 112,568
-     - 13 s
-   * - ``prp_discard``, ``PlanResync``
-     - counterexample, as expected
-     - 1,412
-     - under 1 s
-   * - ``prp_discard``, ``RunNumbering``
-     - counterexample, as expected
-     - 9,872
-     - 1 s
-   * - ``prp_discard``, ``BothLose``
-     - counterexample (known issue)
-     - 29,615
-     - 1 s
+=================================  ============================  =======  =========
+Model (``make model``)             Result                         States  Time
+=================================  ============================  =======  =========
+``decision_pipe``                  no error, complete            564,015  49 s
+``prp_discard``                    no error, complete            112,568  13 s
+``prp_discard``, ``PlanResync``    counterexample, as expected     1,412  under 1 s
+``prp_discard``, ``RunNumbering``  counterexample, as expected     9,872  1 s
+``prp_discard``, ``BothLose``      counterexample (known issue)   29,615  1 s
+=================================  ============================  =======  =========
 
 The figures are from one ``make model`` run with the verifiers on two
 threads, on a shared machine whose load average stayed near 50 on eight
@@ -1374,139 +1302,22 @@ slack columns give the worst slack and the total negative slack in
 picoseconds. Eleven of the twelve units pass. The buffer manager misses WC
 setup by 50.7 ps (total negative slack 101.4 ps).
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Macros
-     - WC setup
-     - WC hold
-     - BC setup
-     - BC hold
-     - DRC
-     - Wall time
-     - Result
-   * - Time stamps (``bnl_tsu``)
-     - 2,368
-     - 0
-     - 99.8 / 0.0
-     - 23.4 / 0.0
-     - 589.3 / 0.0
-     - 29.6 / 0.0
-     - 0
-     - 0.4 min
-     - pass
-   * - Supervision (``bnl_sup``)
-     - 2,663
-     - 0
-     - 290.0 / 0.0
-     - 27.1 / 0.0
-     - 694.8 / 0.0
-     - 35.0 / 0.0
-     - 0
-     - 0.4 min
-     - pass
-   * - Ingress (``bnl_ingress``)
-     - 13,045
-     - 0
-     - 1.5 / 0.0
-     - 34.9 / 0.0
-     - 179.3 / 0.0
-     - 33.7 / 0.0
-     - 0
-     - 0.7 min
-     - pass
-   * - LAN port (``bnl_port``, A and B)
-     - 23,153
-     - 0
-     - 582.0 / 0.0
-     - 12.6 / 0.0
-     - 810.8 / 0.0
-     - 23.8 / 0.0
-     - 0
-     - 0.8 min
-     - pass
-   * - Interlink port (``bnl_port``)
-     - 23,081
-     - 0
-     - 575.9 / 0.0
-     - 24.4 / 0.0
-     - 809.2 / 0.0
-     - 25.4 / 0.0
-     - 0
-     - 0.8 min
-     - pass
-   * - Egress editor (``bnl_editor``)
-     - 31,709
-     - 0
-     - 136.3 / 0.0
-     - 43.3 / 0.0
-     - 230.8 / 0.0
-     - 24.0 / 0.0
-     - 0
-     - 0.9 min
-     - pass
-   * - Management (``bnl_mgmt``)
-     - 36,546
-     - 2
-     - 38.9 / 0.0
-     - 43.4 / 0.0
-     - 210.1 / 0.0
-     - 10.4 / 0.0
-     - 0
-     - 1.1 min
-     - pass
-   * - Drop table, 1,024 entries
-     - 49,874
-     - 8
-     - 90.2 / 0.0
-     - 29.5 / 0.0
-     - 594.9 / 0.0
-     - 18.3 / 0.0
-     - 0
-     - 1.6 min
-     - pass
-   * - Buffer manager (``bnl_bufmgr``), 64 KiB
-     - 80,225
-     - 9
-     - -50.7 / -101.4
-     - 50.8 / 0.0
-     - 117.4 / 0.0
-     - 6.5 / 0.0
-     - 0
-     - 2.3 min
-     - fail
-   * - Forwarding (``bnl_fwd``)
-     - 79,407
-     - 0
-     - 166.9 / 0.0
-     - 58.0 / 0.0
-     - 248.3 / 0.0
-     - 26.5 / 0.0
-     - 0
-     - 1.7 min
-     - pass
-   * - Proxy table, 128 entries
-     - 85,475
-     - 0
-     - 63.4 / 0.0
-     - 49.1 / 0.0
-     - 582.7 / 0.0
-     - 17.4 / 0.0
-     - 0
-     - 2.1 min
-     - pass
-   * - Node table, 256 entries
-     - 96,755
-     - 16
-     - 53.7 / 0.0
-     - 43.6 / 0.0
-     - 576.9 / 0.0
-     - 13.3 / 0.0
-     - 0
-     - 4.8 min
-     - pass
+=========================  ======  ======  ==============  ==========  ===========  ==========  ===  =========  ======
+Unit                        Cells  Macros  WC setup        WC hold     BC setup     BC hold     DRC  Wall time  Result
+=========================  ======  ======  ==============  ==========  ===========  ==========  ===  =========  ======
+``bnl_tsu``                 2,368       0  99.8 / 0.0      23.4 / 0.0  589.3 / 0.0  29.6 / 0.0    0  0.4 min    pass
+``bnl_sup``                 2,663       0  290.0 / 0.0     27.1 / 0.0  694.8 / 0.0  35.0 / 0.0    0  0.4 min    pass
+``bnl_ingress``            13,045       0  1.5 / 0.0       34.9 / 0.0  179.3 / 0.0  33.7 / 0.0    0  0.7 min    pass
+``bnl_port``, LAN A and B  23,153       0  582.0 / 0.0     12.6 / 0.0  810.8 / 0.0  23.8 / 0.0    0  0.8 min    pass
+``bnl_port``, interlink    23,081       0  575.9 / 0.0     24.4 / 0.0  809.2 / 0.0  25.4 / 0.0    0  0.8 min    pass
+``bnl_editor``             31,709       0  136.3 / 0.0     43.3 / 0.0  230.8 / 0.0  24.0 / 0.0    0  0.9 min    pass
+``bnl_mgmt``               36,546       2  38.9 / 0.0      43.4 / 0.0  210.1 / 0.0  10.4 / 0.0    0  1.1 min    pass
+drop table, 1,024 entries  49,874       8  90.2 / 0.0      29.5 / 0.0  594.9 / 0.0  18.3 / 0.0    0  1.6 min    pass
+``bnl_bufmgr``, 64 KiB     80,225       9  -50.7 / -101.4  50.8 / 0.0  117.4 / 0.0  6.5 / 0.0     0  2.3 min    fail
+``bnl_fwd``                79,407       0  166.9 / 0.0     58.0 / 0.0  248.3 / 0.0  26.5 / 0.0    0  1.7 min    pass
+proxy table, 128 entries   85,475       0  63.4 / 0.0      49.1 / 0.0  582.7 / 0.0  17.4 / 0.0    0  2.1 min    pass
+node table, 256 entries    96,755      16  53.7 / 0.0      43.6 / 0.0  576.9 / 0.0  13.3 / 0.0    0  4.8 min    pass
+=========================  ======  ======  ==============  ==========  ===========  ==========  ===  =========  ======
 
 Equivalence of the routed units
 -------------------------------
