@@ -1280,15 +1280,15 @@ of the top-level testbench, the main path both ways, and
 the resets as ``bnl_tb`` does and then requires every control output (the
 ready and valid outputs, ``irq`` and the XGMII control lanes) to be known for
 4,000 core cycles and the XGMII transmit lanes to be idle. With the resets
-never asserted the same check fails, which shows that it can. ``make
-gate-pnr`` does the same on the place-and-route build. Both tests pass on
-the full-size netlist.
+never asserted the same check fails, which shows that it can. On the
+full-size netlist both traffic tests pass and every control output is known
+after reset. ``make gate-pnr`` does the same on the place-and-route build,
+and no result of it is recorded here.
 
 Unit layouts
 ~~~~~~~~~~~~
 
-``make pnr`` lays out the units of the place-and-route build (1,024 drop, 256
-node and 128 proxy entries, a 64 KiB buffer and eight classes) one at a time,
+``make pnr`` lays out the units of the place-and-route build one at a time,
 each from the same settings (``syn/config.mk``) and constraints
 (``syn/bnl_unit.sdc``), at the slow (WC) and fast (BC) corners. A unit passes
 with every net routed, no router DRC violation and no negative setup or hold
