@@ -731,8 +731,8 @@ are given with the budgets in the architecture note.
        waited at most 10.1 frame times (bound 18), and class 0 frames up to
        232.1.
    * - ``top_min_oversubscribed``
-     - Two classes: LAN A refused 507 and LAN B 506 against 498 to 581.
-       Class 1 waited at most 9.3 frame times (bound 16), class 0 up to 107.0.
+     - Two classes: LAN A and LAN B each refused 506 against 498 to 581.
+       Class 1 waited at most 9.1 frame times (bound 16), class 0 up to 107.0.
    * - ``top_min_skew_evict``
      - 2,048 frames of skew on 1,024 drop entries: 3,048 evictions (1,024 at
        least), 2,036 frames delivered twice and none three times.
@@ -780,8 +780,8 @@ are given with the budgets in the architecture note.
      - 292 reads of ``FREE_CELLS`` under traffic, at most 38 cells
        allocated, no cell reclaimed and no frame lost.
    * - ``top_regs_rx_overflow``
-     - With a 3.0 ns core clock, 77 of 300 line-rate frames overflowed on
-       LAN A and 73 on LAN B, and every other frame was received.
+     - With a 3.0 ns core clock, 72 of 300 line-rate frames overflowed on
+       LAN A and 70 on LAN B, and every other frame was received.
    * - ``top_regs_same_cycle``
      - All 100 read and write pairs were accepted on one edge. Each of the
        40 reads beside a write of the same register returned the old value.
@@ -795,11 +795,10 @@ earlier RTL, ``top_seq_wrap_twice`` sent 140,000 frames with 6,924 LAN B
 copies lost, counted 5 evictions, and lost no unique frame and delivered
 none twice.
 
-Compiling and starting a short test (``top_commit_pending``) took 4.7 s of
-wall time on the default build, 6.5 s on the min build and 6.1 s on the max
-build. The longest run of the min and max folders is
-``top_max_skew_line_rate``, which took 26 to 92 s of wall time in three
-runs with two tests at once, depending on the load of the machine.
+Wall times depend mostly on the load of the machine. In the run above, with
+three tests at a time and a load average of 40 to 70 on 8 cores, a short
+test (``top_commit_pending``) took 47 s, ``top_max_skew_line_rate`` 336 s
+and ``top_lan_a_fail_live`` 827 s.
 
 The register tests leave these rules of the register note unchecked: a
 write to the table access registers while ``busy`` is set (refused with
