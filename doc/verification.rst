@@ -694,7 +694,7 @@ are given with the budgets in the architecture note.
      - 1,280 frames in 20 wraps with 123 losses on LAN A, no unique frame
        lost and no eviction.
    * - ``top_supervision_tshark``
-     - The dissector checked 486 frames, 36 of them supervision frames, with
+     - The dissector checked 484 frames, 34 of them supervision frames, with
        no error and no LAN frame left undecoded.
    * - ``top_worst_rate``
      - 68,731 records in 579,688 core cycles, 11.86 per 100 cycles, of which
