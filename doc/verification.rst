@@ -1576,6 +1576,10 @@ Planted faults and tests
   lines a corrected descriptor read up with a commit write or a second
   correction. They are listed in ``dv/coverage_known_misses.txt``, which
   ``make coverage`` reports without failing.
+- ``top_skew_full`` ran past the 900 s wall-clock limit of ``make test`` in
+  a run of three tests at a time with a load average near 40 on 8 cores, so
+  it failed there. On a loaded machine it can fail ``make test`` by time
+  alone.
 - ``make ci`` takes about an hour, against its half-hour aim (Run time of
   CI). Every target stays in CI.
 - The register rules that the register tests leave unchecked are listed
