@@ -371,7 +371,8 @@ tests were written from the interface note.
        while M03 survives, so a weak test of those units goes unnoticed.
      - medium
      - Eight rows drawn by the same script in those units, two each, half in
-       control logic, and every row of the table in ``make mutants-ci``.
+       control logic. Every row of the table runs in ``make mutants-ci`` but
+       M33 and M36, which survive with no test or proof (see Known issues).
      - ``make mutants``
    * - DR-30
      - The hashed-table engine carries all 16 decoded ways, with their error
