@@ -1578,8 +1578,9 @@ Planted faults and tests
   ``make coverage`` reports without failing.
 - ``top_skew_full`` ran past the 900 s wall-clock limit of ``make test`` in
   a run of three tests at a time with a load average near 40 on 8 cores, so
-  it failed there. On a loaded machine it can fail ``make test`` by time
-  alone.
+  it failed there. Run again with a limit of 3,600 s it passed in 1,001 s
+  (12,000 frames, none lost or duplicated, no eviction). On a loaded machine
+  it can fail ``make test`` by time alone.
 - ``make ci`` takes about an hour, against its half-hour aim (Run time of
   CI). Every target stays in CI.
 - The register rules that the register tests leave unchecked are listed
