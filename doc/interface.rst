@@ -720,9 +720,9 @@ Node stage
 A LAN frame learns or updates its source MAC in the node table. The entry
 holds DAN or SAN, the last-seen time on each LAN, a wrong-LAN count per LAN,
 a size-mismatch count, the node's highest sequence number *h* with an 8-bit
-wrap count *w*, and resynchronization state. A node first seen through a
-valid trailer or a supervision frame is a DAN, otherwise a SAN, and a later
-valid trailer or supervision frame turns a SAN into a DAN. A node not seen
+wrap count *w*, a window base, and resynchronization state. A node first
+seen through a valid trailer or a supervision frame is a DAN, otherwise a
+SAN, and a later valid trailer or supervision frame turns a SAN into a DAN. A node not seen
 on either LAN for ``NODE_FORGET`` is free for replacement and is removed by
 the scrubber. A node's age is counted in 16.777 ms ticks, modulo
 2\ :sup:`16`, from the later of its two last-seen times, which is the one
@@ -742,40 +742,60 @@ within half the sequence space of it. With *d* = (*s* - *h*\ :sub:`r`) mod
 - Otherwise it is behind, and its wrap count is *w*\ :sub:`r` - 1 if
   *s* > *h*\ :sub:`r`, else *w*\ :sub:`r`.
 
-Wrap counts are taken modulo 256. A frame is in window when *d*, measured
-from the node's highest *h*, is at most ``SEQ_WINDOW`` or at least
-65,536 - ``SEQ_WINDOW``. The node stage then works as follows.
+Wrap counts are taken modulo 256. The node's reference is its highest number
+*h* with its wrap count *w*, and *h* is the modular maximum of the numbers
+seen. It moves in the same way whichever LAN a frame comes from, so both
+copies of a frame are numbered alike. The numbering works as follows.
 
 - A node learned by this frame takes *h* = *s* and *w* = 0, and the frame's
   extended number is (0, *s*).
-- An in-window frame takes its wrap count with (*w*, *h*) as the reference.
-  When it is ahead of *h*, the node's (*w*, *h*) becomes its extended
-  number. It ends any resynchronization run.
-- An out-of-window frame is accepted and counted in ``MIB_OUT_OF_WINDOW``,
-  and leaves *h* and *w* unchanged. The node keeps one resynchronization run
-  for each receiving LAN, each with a candidate extended number and a count.
-  A frame agrees with a run when its number is within ``SEQ_WINDOW`` of that
-  run's candidate, either way. A frame that agrees with the run of its own
-  LAN takes its wrap count from that candidate, adds one to the count, and
-  becomes the candidate when it is ahead of it. Otherwise it takes its wrap
-  count from the other LAN's candidate when it agrees with that run, or else
-  from (*w*, *h*), and opens a run of one on its own LAN with itself as the
-  candidate. A stray late copy therefore cannot set the numbering of a later
-  run, and the two LANs cannot reset each other's run.
-- An in-window frame ends both runs. When a count reaches four, the node
-  takes that candidate as its (*w*, *h*) and both runs end.
+- A frame at or ahead of *h* is numbered from (*w*, *h*), and its extended
+  number becomes the node's (*w*, *h*).
+- A frame behind *h* is numbered from (*w*, *h*) and leaves it unchanged. The
+  node keeps it as the latest frame behind *h* of its receiving LAN, one per
+  LAN. Every frame at or ahead of *h* drops both kept frames once it is
+  numbered.
+- A frame at or ahead of *h* is numbered differently when the other LAN has
+  a kept frame *x* and (*x* - *s*) mod 2\ :sup:`16` < 32,768 -
+  ``SEQ_WINDOW``. Then *x* is numbered from (*w*, *h*), the result becomes
+  the node's (*w*, *h*), and the frame is numbered from that.
+
+The last rule covers a restart whose first numbers lie on both sides of the
+point half the space from *h*. Within the limits given under `Drop table`_
+such a pair of frames can only come after a restart, because without one
+the two LANs would be further apart than the skew allows.
+
+The window and the resynchronization runs count out-of-window frames and
+follow a restart, and they never change an extended number. A frame is in
+window when its distance from the node's window base *b* (a 16-bit number)
+is at most ``SEQ_WINDOW`` or at least 65,536 - ``SEQ_WINDOW``.
+
+- A node learned by this frame takes *b* = *s*.
+- An in-window frame moves *b* to *s* when it is ahead of *b*, and it ends
+  any resynchronization run.
+- An out-of-window frame is accepted and counted in ``MIB_OUT_OF_WINDOW``.
+  The node keeps one resynchronization run for each receiving LAN, each with
+  a candidate number and a count. A frame agrees with a run when it is within
+  ``SEQ_WINDOW`` of that run's candidate, either way. A frame that agrees
+  with the run of its own LAN adds one to the count and becomes the
+  candidate when it is ahead of it. Otherwise it opens a run of one on its
+  LAN with itself as the candidate, so the two LANs cannot reset each other's
+  run.
+- When a count reaches four, *b* takes that candidate and both runs end.
 
 A frame that takes part, in or out of window, then goes to the drop table
 with its extended number. An out-of-window frame is therefore delivered
 once, and its other copy is discarded like any other.
 
-One late copy does not move the node's highest, so the entries of frames
-still waiting for their other copy keep matching. A node that restarts its
-sequence is followed after four agreeing frames, and while the network keeps
-to the limits given under `Drop table`_, no copy is delivered twice. A node
-that restarts within the forget time can meet its own stale entries, and a
-frame whose extended number matches one is discarded and counted as a repeat
-or a duplicate.
+A late copy never moves *h*, so the entries of frames still waiting for their
+other copy keep matching. While the network keeps to the limits given under
+`Drop table`_, both copies of a frame get the same extended number whatever
+their order, the losses on either LAN or on both, and the value of
+``SEQ_WINDOW``. A node that restarts its sequence is followed by the window
+after four agreeing frames, and its copies meet in the drop table from the
+first frame on. A node that restarts within the forget time can meet its own
+stale entries, and a frame whose extended number matches one is discarded
+and counted as a repeat or a duplicate.
 
 Drop table
 ~~~~~~~~~~
@@ -822,8 +842,13 @@ error, both of which are counted. Copies that arrive back to back, even in
 consecutive cycles, see each other's lookup. This holds while the network
 keeps to these limits:
 
-- The skew between the LANs, counted in sequence numbers of one node with
-  lost frames included, stays below 32,768 - ``SEQ_WINDOW``.
+- The skew between the LANs stays below 32,768 - ``SEQ_WINDOW``. It is
+  counted in sequence numbers of one node as sent, lost frames included, and
+  it is taken whenever a frame arrives, from that frame to the newest frame
+  of the node received on either LAN and to the latest one received on the
+  other LAN. A run of frames lost on both LANs therefore counts in full. A
+  LAN that has delivered no frame of the node for the forget time does not
+  count until it delivers again.
 - The forget time is longer than the skew between the LANs in time.
 - The forget time is shorter than 256 sequence wraps of the fastest node.
   A node sending 64-byte frames at full rate wraps every 4.4 ms, so the limit
@@ -1122,8 +1147,9 @@ and are ignored on a write.
      - 79:64
      - last seen, 16.777 ms ticks
 
-The resynchronization run of a node is not visible to software. A software
-write of a node entry starts it with no run open.
+The window base, the resynchronization runs and the kept frames of a node
+are not visible to software. A software write of a node entry sets the
+window base to *h*, with no run open and no frame kept.
 
 Requests that meet
 ------------------
