@@ -1,43 +1,42 @@
 -- PRP duplicate discard between one source node and the box, over two LANs.
 --
 -- Left out: more than one source node, the hashed banks (two sets of one way
--- stand for the four banks), LAN-internal repeats, link state, real time, and
--- losses on both LANs between two frames that both carry. A frame lost in
--- flight is lost when sent, and a dead link is a run of such losses on one LAN.
--- Aging removes an entry at any moment once no copy of its frame is in flight,
--- which stands for a forget time longer than the skew.
+-- stand for the four banks), LAN-internal repeats, link state and real time. A
+-- frame lost in flight is lost when sent, and a dead link is a run of such
+-- losses. Aging removes an entry at any moment once no copy of its frame is in
+-- flight, which stands for a forget time longer than the skew. The window and
+-- the resynchronization runs only count frames and set no extended number, so
+-- they are left out too.
 --
--- Network limits, without which no rule can hold: every frame is carried by at
--- least one LAN; the skew, lost frames included, stays below half the sequence
--- space minus the window; the source sends only while every copy in flight and
--- every entry is younger than IdCount frames (a forget time shorter than
--- WrapCount wraps); a node restarts only after its entries have aged.
+-- Network limits, without which no rule can hold: the skew, lost frames
+-- included, stays below half the sequence space minus the window, both for a
+-- frame sent against the copies still in flight and for a frame received
+-- against the newest one received on either LAN; the source sends only while
+-- every copy in flight and every entry is younger than IdCount frames (a
+-- forget time shorter than WrapCount wraps); a node restarts only after its
+-- entries have aged.
 
 const
   SeqCount: 8;            -- a 3-bit sequence number
   HalfCount: 4;           -- half the sequence space
   WrapCount: 2;           -- wrap count kept modulo this
   Window: 1;              -- in window when the distance is at most this
-  ResyncCount: 2;         -- out-of-window frames that must agree
   ChanDepth: 1;           -- frames in flight per LAN; losses on the other LAN add skew
   IdCount: 9;             -- frames a copy or entry may lag the source
   NumSets: 2;
   NumWays: 1;
   MaxRestarts: 1;
-  NoLoss: 2;              -- no LAN has lost a frame since the last one both carried
-  PlanResync: false;      -- true: every out-of-window frame resynchronizes
-  RunNumbering: false;    -- true: every frame of an open run is numbered from it
-  BothLose: false;        -- true: both LANs may lose frames between two that both carry
+  PlanResync: false;      -- true: every out-of-window frame moves the reference
+  NoStraddle: false;      -- true: no check for a restart across the far side
 
 type
   seq_t: 0..SeqCount-1;
   wrap_t: 0..WrapCount-1;
   id_t: 0..IdCount-1;     -- frames sent since this one, 0 for the latest
-  lan_t: 0..1;
+  lan_t: scalarset(2);    -- the LANs are alike, so states are taken up to their swap
   set_t: 0..NumSets-1;
   way_t: 0..NumWays-1;
   depth_t: 0..ChanDepth;
-  count_t: 0..ResyncCount;
 
   msg_t: record
     seq: seq_t;
@@ -59,11 +58,10 @@ type
 
   node_t: record
     valid: boolean;
-    highest: seq_t;
-    wrap: wrap_t;
-    candidate: array [0..1] of seq_t;  -- one run per receiving LAN
-    cand_wrap: array [0..1] of wrap_t;
-    agree: array [0..1] of count_t;
+    highest: seq_t;       -- modular maximum of the numbers seen
+    wrap: wrap_t;         -- its wrap count
+    behind_valid: array [lan_t] of boolean;
+    behind_seq: array [lan_t] of seq_t;  -- latest frame behind the reference, per LAN
   end;
 
 var
@@ -72,7 +70,8 @@ var
   node: node_t;
   src_seq: seq_t;
   restarts: 0..MaxRestarts;
-  losing: 0..NoLoss;      -- LAN that has lost frames since the last one both carried
+  since_newest: 0..IdCount;  -- frames sent since the newest one received
+  fresh: boolean;         -- nothing received since the start or the restart
   delivered: array [id_t] of 0..2;
   evicted: array [id_t] of boolean;
 
@@ -160,6 +159,11 @@ end;
 procedure tidy();
 begin
   for l: lan_t do
+    if !node.behind_valid[l] then
+      undefine node.behind_seq[l];
+    endif;
+  endfor;
+  for l: lan_t do
     for i: 0..ChanDepth-1 do
       if i >= chan[l].count then
         undefine chan[l].slot[i];
@@ -175,12 +179,6 @@ begin
         undefine table[s][w].id;
       endif;
     endfor;
-  endfor;
-  for l: lan_t do
-    if node.agree[l] = 0 then
-      undefine node.candidate[l];
-      undefine node.cand_wrap[l];
-    endif;
   endfor;
   for id: id_t do
     if !in_flight(id) & !in_table(id) then
@@ -234,6 +232,7 @@ end;
 -- BOX RECEIVE
 procedure receive(l: lan_t; admitted: boolean);
 var m: msg_t;
+    straddle: boolean;
     wr: wrap_t;
     s: set_t;
     hit: boolean;
@@ -247,55 +246,46 @@ begin
   endfor;
   chan[l].count := chan[l].count - 1;
 
-  -- node stage, window check and resynchronization
+  -- node stage: the extended number is taken from the reference, the modular
+  -- maximum of the numbers seen, which moves with every frame ahead of it. The
+  -- window and the resynchronization runs set no number, so they are left out.
   if !node.valid then
     node.valid := true;
     node.highest := m.seq;
     node.wrap := 0;
-    for k: lan_t do
-      node.agree[k] := 0;
-    endfor;
     wr := 0;
   else
     wr := ext_wrap(m.seq, node.highest, node.wrap);
-    if in_window(m.seq, node.highest) then
-      for k: lan_t do
-        node.agree[k] := 0;
-      endfor;
-      if distance(m.seq, node.highest) < HalfCount then
-        node.highest := m.seq;
-        node.wrap := wr;
-      endif;
-    elsif PlanResync then
+    if PlanResync & !in_window(m.seq, node.highest) then
       node.highest := m.seq;
       node.wrap := (node.wrap + 1) % WrapCount;
       wr := node.wrap;
+    elsif distance(m.seq, node.highest) < HalfCount then
+      -- A frame ahead of the reference that lies just behind the other LAN's
+      -- latest frame behind it can only follow a restart that straddles the
+      -- far side of the reference. It is numbered from that frame, which
+      -- becomes the reference.
+      straddle := false;
+      for k: lan_t do
+        if k != l & !NoStraddle & node.behind_valid[k] then
+          if distance(node.behind_seq[k], m.seq) + Window < HalfCount then
+            straddle := true;
+            node.wrap := ext_wrap(node.behind_seq[k], node.highest, node.wrap);
+            node.highest := node.behind_seq[k];
+            wr := ext_wrap(m.seq, node.highest, node.wrap);
+          endif;
+        endif;
+      endfor;
+      if !straddle then
+        node.highest := m.seq;
+        node.wrap := wr;
+      endif;
+      for k: lan_t do
+        node.behind_valid[k] := false;
+      endfor;
     else
-      -- A frame that agrees with a run, its own LAN's first, takes its wrap
-      -- from that run, so that the mapping adopted at resynchronization is the
-      -- one the run was keyed with and both copies of a frame near a run match.
-      -- A stray frame keeps the mapping of the highest.
-      if node.agree[l] > 0 & (RunNumbering | in_window(m.seq, node.candidate[l])) then
-        wr := ext_wrap(m.seq, node.candidate[l], node.cand_wrap[l]);
-      elsif node.agree[1 - l] > 0 & in_window(m.seq, node.candidate[1 - l]) then
-        wr := ext_wrap(m.seq, node.candidate[1 - l], node.cand_wrap[1 - l]);
-      endif;
-      if node.agree[l] > 0 & in_window(m.seq, node.candidate[l]) then
-        node.agree[l] := node.agree[l] + 1;
-      else
-        node.agree[l] := 1;
-      endif;
-      if node.agree[l] = 1 | distance(m.seq, node.candidate[l]) < HalfCount then
-        node.candidate[l] := m.seq;
-        node.cand_wrap[l] := wr;
-      endif;
-      if node.agree[l] = ResyncCount then
-        node.highest := node.candidate[l];
-        node.wrap := node.cand_wrap[l];
-        for k: lan_t do
-          node.agree[k] := 0;
-        endfor;
-      endif;
+      node.behind_valid[l] := true;
+      node.behind_seq[l] := m.seq;
     endif;
   endif;
 
@@ -365,53 +355,96 @@ begin
   evicted[0] := false;
 end;
 
--- Losses fall on one LAN at a time: between two frames carried by both LANs,
--- only one LAN loses frames.
-ruleset on_a: boolean; on_b: boolean do
-  rule "source sends"
-    (!on_a | chan[0].count < ChanDepth) &
-    (!on_b | chan[1].count < ChanDepth) &
-    id_free() & skew_allows(src_seq) & (on_a | on_b) &
-    (on_a & on_b | BothLose | losing = NoLoss | losing = (on_a ? 1 : 0))
+-- Either LAN, or both, may lose any frame. A frame lost on both still takes
+-- its number.
+procedure start_frame();
+begin
+  age_ids();
+  if since_newest < IdCount then
+    since_newest := since_newest + 1;
+  endif;
+end;
+
+procedure end_frame();
+begin
+  src_seq := (src_seq + 1) % SeqCount;
+  tidy();
+end;
+
+ruleset l: lan_t do
+  rule "source sends on one LAN"
+    chan[l].count < ChanDepth & id_free() & skew_allows(src_seq)
   ==>
   begin
-    age_ids();
-    if on_a & on_b then
-      losing := NoLoss;
-    elsif on_a then
-      losing := 1;
-    else
-      losing := 0;
-    endif;
-    if on_a then
-      push(0, src_seq, 0);
-    endif;
-    if on_b then
-      push(1, src_seq, 0);
-    endif;
-    src_seq := (src_seq + 1) % SeqCount;
-    tidy();
+    start_frame();
+    push(l, src_seq, 0);
+    end_frame();
   end;
 endruleset;
+
+rule "source sends on both LANs"
+  forall k: lan_t do chan[k].count < ChanDepth endforall &
+  id_free() & skew_allows(src_seq)
+==>
+begin
+  start_frame();
+  for k: lan_t do
+    push(k, src_seq, 0);
+  endfor;
+  end_frame();
+end;
+
+rule "frame lost on both LANs"
+  id_free() & skew_allows(src_seq)
+==>
+begin
+  start_frame();
+  end_frame();
+end;
 
 ruleset r: seq_t do
   rule "source restarts its sequence"
     restarts < MaxRestarts & r != src_seq &
-    chan[0].count = 0 & chan[1].count = 0 &
+    forall k: lan_t do chan[k].count = 0 endforall &
     forall st: set_t do forall w: way_t do !table[st][w].valid endforall endforall
   ==>
   begin
     src_seq := r;
+    since_newest := 0;
+    fresh := true;
     restarts := restarts + 1;
   end;
 endruleset;
 
+-- A frame arrives less than half the space minus the window ahead of the
+-- newest frame received, which bounds the frames lost on both LANs in a row.
+-- After a restart the first frame may come at any distance.
 ruleset l: lan_t; admitted: boolean do
   rule "box receives"
-    chan[l].count > 0
+    chan[l].count > 0 &
+    (fresh | since_newest + Window < HalfCount + chan[l].slot[0].id)
   ==>
   begin
+    fresh := false;
+    if chan[l].slot[0].id < since_newest then
+      since_newest := chan[l].slot[0].id;
+    endif;
     receive(l, admitted);
+    tidy();
+  end;
+
+  -- A frame that could only arrive past the limit is lost instead.
+  rule "LAN loses a frame past the limit"
+    chan[l].count > 0 &
+    !(fresh | since_newest + Window < HalfCount + chan[l].slot[0].id)
+  ==>
+  begin
+    for i: 0..ChanDepth-1 do
+      if i + 1 < ChanDepth then
+        chan[l].slot[i] := chan[l].slot[i + 1];
+      endif;
+    endfor;
+    chan[l].count := chan[l].count - 1;
     tidy();
   end;
 
@@ -441,11 +474,12 @@ begin
   undefine node.highest;
   undefine node.wrap;
   for l: lan_t do
-    node.agree[l] := 0;
+    node.behind_valid[l] := false;
   endfor;
   src_seq := 0;
   restarts := 0;
-  losing := NoLoss;
+  since_newest := 0;
+  fresh := true;
   for id: id_t do
     delivered[id] := 0;
     evicted[id] := false;

@@ -5,7 +5,7 @@ set -euo pipefail
 root="$(cd "$(dirname "$0")/.." && pwd)"
 work="${MODEL_BUILD:-$root/build/model}"
 limit="${MODEL_TIME_LIMIT:-300}"
-threads="${MODEL_THREADS:-2}"
+threads="${MODEL_THREADS:-3}"
 mkdir -p "$work"
 failed=0
 
@@ -44,15 +44,14 @@ check() {
 check decision_pipe "$root/model/decision_pipe.m" pass
 check prp_discard "$root/model/prp_discard.m" pass
 
+# The reset value of the window is a quarter of the sequence space.
+sed 's/^  Window: 1;/  Window: 2;/' "$root/model/prp_discard.m" > "$work/prp_discard_reset.m"
+check prp_discard_reset "$work/prp_discard_reset.m" pass
+
 sed 's/^  PlanResync: false;/  PlanResync: true;/' "$root/model/prp_discard.m" > "$work/prp_discard_plan.m"
 check prp_discard_plan "$work/prp_discard_plan.m" fail
 
-sed 's/^  RunNumbering: false;/  RunNumbering: true;/' "$root/model/prp_discard.m" > "$work/prp_discard_run.m"
-check prp_discard_run "$work/prp_discard_run.m" fail
-
-# Losses on both LANs between two frames that both carry: a known weakness of
-# the resynchronization rule at a window of one, kept to show its counterexample.
-sed 's/^  BothLose: false;/  BothLose: true;/' "$root/model/prp_discard.m" > "$work/prp_discard_both.m"
-check prp_discard_both "$work/prp_discard_both.m" fail
+sed 's/^  NoStraddle: false;/  NoStraddle: true;/' "$root/model/prp_discard.m" > "$work/prp_discard_straddle.m"
+check prp_discard_straddle "$work/prp_discard_straddle.m" fail
 
 exit "$failed"
