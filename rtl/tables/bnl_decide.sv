@@ -373,6 +373,7 @@ module bnl_decide
     node_view_data = '0;
     node_view_data[NodeViewDataW-1:0] = treq.entry[MacW+:NodeViewDataW];
     node_view_data.seq_valid = 1'b1;
+    node_view_data.base = node_view_data.highest;
   end
 
   // A written entry is aged from the later of its two last-seen times, the one

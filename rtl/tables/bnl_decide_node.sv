@@ -34,6 +34,8 @@ module bnl_decide_node
 
   localparam int WbDelay = NodeWrite - 1 - (NodeRead + ResultDelay) - 3;
   localparam logic [WrapW-1:0] WrapOne = WrapW'(1);
+  localparam logic [WrapW-1:0] WrapTwo = WrapW'(2);
+  localparam logic [SeqW:0] HalfSpace = (SeqW + 1)'(1) << (SeqW - 1);
 
   // STAGE A: DISTANCES
   typedef struct packed {
@@ -45,15 +47,16 @@ module bnl_decide_node
     logic [NodeKeyW-1:0] key;
     node_data_t entry;
     logic [SeqW-1:0] dist_high;
-    logic [NumLans-1:0][SeqW-1:0] dist_cand;
     logic below_high;
     logic above_high;
-    logic [NumLans-1:0] below_cand;
-    logic [NumLans-1:0] above_cand;
     logic [WrapW-1:0] wrap_up;
     logic [WrapW-1:0] wrap_down;
-    logic [NumLans-1:0][WrapW-1:0] cand_up;
-    logic [NumLans-1:0][WrapW-1:0] cand_down;
+    logic [WrapW-1:0] wrap_down_two;
+    logic [SeqW-1:0] dist_base;
+    logic [NumLans-1:0][SeqW-1:0] dist_cand;
+    logic [NumLans-1:0][SeqW-1:0] dist_kept;  // kept frame minus this frame
+    logic [NumLans-1:0] kept_above_high;
+    logic [NumLans-1:0] above_kept;
     logic lane;  // receiving LAN, 1 for B
   } stage_a_t;
 
@@ -63,54 +66,68 @@ module bnl_decide_node
   assign lane = res_fields.src == PORT_LAN_B;
 
   always_ff @(posedge clk) begin
-    a.frame      <= res_valid && res_kind == OP_FRAME;
-    a.fields     <= res_fields;
-    a.known      <= res_hit && res_data.seq_valid;
-    a.hit        <= res_hit;
-    a.live       <= res_live;
-    a.key        <= res_fields.node_mac;
-    a.entry      <= res_data;
-    a.dist_high  <= res_fields.seq - res_data.highest;
-    a.below_high <= res_fields.seq < res_data.highest;
-    a.above_high <= res_fields.seq > res_data.highest;
-    a.wrap_up    <= res_data.wrap + WrapOne;
-    a.wrap_down  <= res_data.wrap - WrapOne;
-    a.lane       <= lane;
+    a.frame         <= res_valid && res_kind == OP_FRAME;
+    a.fields        <= res_fields;
+    a.known         <= res_hit && res_data.seq_valid;
+    a.hit           <= res_hit;
+    a.live          <= res_live;
+    a.key           <= res_fields.node_mac;
+    a.entry         <= res_data;
+    a.dist_high     <= res_fields.seq - res_data.highest;
+    a.below_high    <= res_fields.seq < res_data.highest;
+    a.above_high    <= res_fields.seq > res_data.highest;
+    a.wrap_up       <= res_data.wrap + WrapOne;
+    a.wrap_down     <= res_data.wrap - WrapOne;
+    a.wrap_down_two <= res_data.wrap - WrapTwo;
+    a.dist_base     <= res_fields.seq - res_data.base;
+    a.lane          <= lane;
     for (int k = 0; k < NumLans; k++) begin
-      a.dist_cand[k]  <= res_fields.seq - res_data.cand_seq[k];
-      a.below_cand[k] <= res_fields.seq < res_data.cand_seq[k];
-      a.above_cand[k] <= res_fields.seq > res_data.cand_seq[k];
-      a.cand_up[k]    <= res_data.cand_wrap[k] + WrapOne;
-      a.cand_down[k]  <= res_data.cand_wrap[k] - WrapOne;
+      a.dist_cand[k]       <= res_fields.seq - res_data.cand_seq[k];
+      a.dist_kept[k]       <= res_data.kept_seq[k] - res_fields.seq;
+      a.kept_above_high[k] <= res_data.kept_seq[k] > res_data.highest;
+      a.above_kept[k]      <= res_fields.seq > res_data.kept_seq[k];
     end
   end
 
-  // STAGE B: WINDOW RULES
+  // STAGE B: NUMBERING AND WINDOW RULES
   logic ahead_high;
+  logic ahead_base;
   logic in_window;
   logic [NumLans-1:0] ahead_cand;
   logic [NumLans-1:0] agrees;
   logic [WrapW-1:0] wrap_from_high;
-  logic [NumLans-1:0][WrapW-1:0] wrap_from_cand;
-  logic [SeqW:0] high_sum;
+  logic [SeqW:0] base_sum;
   logic [NumLans-1:0][SeqW:0] cand_sum;
+  logic [SeqW:0] kept_sum;
   logic other;
+  logic straddle;
+  logic [WrapW-1:0] kept_wrap;
+  logic [WrapW-1:0] straddle_wrap;
 
   // A distance at or past 2^16 - window is a small step back.
-  assign high_sum = {1'b0, a.dist_high} + {1'b0, seq_window};
+  assign base_sum = {1'b0, a.dist_base} + {1'b0, seq_window};
   assign ahead_high = !a.dist_high[SeqW-1];
-  assign in_window = a.dist_high <= seq_window || high_sum[SeqW];
+  assign ahead_base = !a.dist_base[SeqW-1];
+  assign in_window = a.dist_base <= seq_window || base_sum[SeqW];
   assign other = !a.lane;
+
+  // A frame at or ahead of the highest that lies less than half the space
+  // minus the window behind the other LAN's kept frame can only follow a
+  // restart across the far side of the highest. The kept frame is then the
+  // newest, and both are numbered from it.
+  assign kept_sum = {1'b0, a.dist_kept[other]} + {1'b0, seq_window};
+  assign straddle = ahead_high && a.entry.kept_valid[other] && kept_sum < HalfSpace;
+  assign kept_wrap = a.kept_above_high[other] ? a.wrap_down : a.entry.wrap;
 
   always_comb begin
     if (ahead_high) wrap_from_high = a.below_high ? a.wrap_up : a.entry.wrap;
     else wrap_from_high = a.above_high ? a.wrap_down : a.entry.wrap;
+    if (!a.above_kept[other]) straddle_wrap = kept_wrap;
+    else straddle_wrap = a.kept_above_high[other] ? a.wrap_down_two : a.wrap_down;
     for (int k = 0; k < NumLans; k++) begin
       cand_sum[k] = {1'b0, a.dist_cand[k]} + {1'b0, seq_window};
       ahead_cand[k] = !a.dist_cand[k][SeqW-1];
       agrees[k] = a.entry.agree[k] != '0 && (a.dist_cand[k] <= seq_window || cand_sum[k][SeqW]);
-      if (ahead_cand[k]) wrap_from_cand[k] = a.below_cand[k] ? a.cand_up[k] : a.entry.cand_wrap[k];
-      else wrap_from_cand[k] = a.above_cand[k] ? a.cand_down[k] : a.entry.cand_wrap[k];
     end
   end
 
@@ -126,41 +143,47 @@ module bnl_decide_node
       seq_state.seq_valid = 1'b1;
       seq_state.highest = a.fields.seq;
       seq_state.wrap = '0;
+      seq_state.base = a.fields.seq;
       seq_state.agree = '0;
       seq_state.cand_seq = '0;
-      seq_state.cand_wrap = '0;
+      seq_state.kept_valid = '0;
+      seq_state.kept_seq = '0;
       frame_wrap = '0;
-    end else if (in_window) begin
-      seq_state.agree = '0;
-      if (ahead_high) begin
-        seq_state.highest = a.fields.seq;
-        seq_state.wrap = wrap_from_high;
-      end
     end else begin
-      // Each LAN keeps its own run, so that two LANs landing out of window
-      // together cannot reset each other's run. A frame that agrees with a
-      // run, its own LAN's first, is numbered from that run's candidate, so
-      // that both copies of a frame near a run get the same number. A stray
-      // late copy is numbered from the highest.
-      outside = 1'b1;
-      if (agrees[a.lane]) begin
-        frame_wrap = wrap_from_cand[a.lane];
-        if (a.entry.agree[a.lane] == 2'(ResyncCount - 1)) begin
-          seq_state.highest = ahead_cand[a.lane] ? a.fields.seq : a.entry.cand_seq[a.lane];
-          seq_state.wrap = ahead_cand[a.lane] ? wrap_from_cand[a.lane] : a.entry.cand_wrap[a.lane];
-          seq_state.agree = '0;
+      // highest and the frame's wrap count
+      if (ahead_high) begin
+        seq_state.kept_valid = '0;
+        if (straddle) begin
+          seq_state.highest = a.entry.kept_seq[other];
+          seq_state.wrap = kept_wrap;
+          frame_wrap = straddle_wrap;
         end else begin
-          seq_state.agree[a.lane] = a.entry.agree[a.lane] + 2'd1;
-          if (ahead_cand[a.lane]) begin
-            seq_state.cand_seq[a.lane]  = a.fields.seq;
-            seq_state.cand_wrap[a.lane] = wrap_from_cand[a.lane];
-          end
+          seq_state.highest = a.fields.seq;
+          seq_state.wrap = wrap_from_high;
         end
       end else begin
-        frame_wrap = agrees[other] ? wrap_from_cand[other] : wrap_from_high;
-        seq_state.agree[a.lane] = 2'd1;
-        seq_state.cand_seq[a.lane] = a.fields.seq;
-        seq_state.cand_wrap[a.lane] = frame_wrap;
+        seq_state.kept_valid[a.lane] = 1'b1;
+        seq_state.kept_seq[a.lane]   = a.fields.seq;
+      end
+
+      // window and resynchronization runs
+      if (in_window) begin
+        seq_state.agree = '0;
+        if (ahead_base) seq_state.base = a.fields.seq;
+      end else begin
+        outside = 1'b1;
+        if (agrees[a.lane]) begin
+          if (a.entry.agree[a.lane] == 2'(ResyncCount - 1)) begin
+            seq_state.base  = ahead_cand[a.lane] ? a.fields.seq : a.entry.cand_seq[a.lane];
+            seq_state.agree = '0;
+          end else begin
+            seq_state.agree[a.lane] = a.entry.agree[a.lane] + 2'd1;
+            if (ahead_cand[a.lane]) seq_state.cand_seq[a.lane] = a.fields.seq;
+          end
+        end else begin
+          seq_state.agree[a.lane] = 2'd1;
+          seq_state.cand_seq[a.lane] = a.fields.seq;
+        end
       end
     end
     if (!a.fields.part) begin

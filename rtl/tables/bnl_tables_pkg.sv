@@ -87,11 +87,13 @@ package bnl_tables_pkg;
   localparam int ResyncCount = 4;
 
   typedef struct packed {
-    // resynchronization run, not visible to software
+    // window and restart state, not visible to software
     logic seq_valid;
-    logic [NumLans-1:0][1:0] agree;  // one run per receiving LAN
-    logic [NumLans-1:0][WrapW-1:0] cand_wrap;
+    logic [NumLans-1:0] kept_valid;  // latest frame behind the highest, per LAN
+    logic [NumLans-1:0][SeqW-1:0] kept_seq;
+    logic [NumLans-1:0][1:0] agree;  // one resynchronization run per receiving LAN
     logic [NumLans-1:0][SeqW-1:0] cand_seq;
+    logic [SeqW-1:0] base;  // window base
     // software view above the key
     coarse_t seen_b;
     coarse_t seen_a;
