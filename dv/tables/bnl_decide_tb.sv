@@ -284,13 +284,31 @@ module bnl_decide_tb;
     add_copy(PORT_LAN_B, 65534, 65534);
   endtask
 
+  // The node restarts from 99 to 32,800, half the space from its highest.
+  // LAN A loses the first hundred frames of the new sequence and leads LAN B by
+  // 1,300, so its frames come behind the highest and LAN B's first frames
+  // ahead of it. Both copies of each frame must still meet.
+  task automatic build_straddle();
+    for (int s = 0; s < 100; s++) begin
+      add_copy(PORT_LAN_A, s, s);
+      add_copy(PORT_LAN_B, s, s);
+    end
+    for (int s = 32900; s < 34100; s++) add_copy(PORT_LAN_A, s, s);
+    for (int s = 32800; s < 36000; s++) begin
+      add_copy(PORT_LAN_B, s, s);
+      if (s + 1300 < 36000) add_copy(PORT_LAN_A, s + 1300, s + 1300);
+    end
+  endtask
+
   // REFERENCE MODEL
   typedef struct {
     bit seq_valid;
     int highest;
     int wrap;
+    bit kept_valid[2];  // latest frame behind the highest, per receiving LAN
+    int kept[2];
+    int base;  // window base
     int cand[2];  // one resynchronization run per receiving LAN
-    int cand_wrap[2];
     int agree[2];
   } node_t;
 
@@ -322,6 +340,10 @@ module bnl_decide_tb;
     return d <= window || d >= 65536 - window;
   endfunction
 
+  function automatic bit ahead(input int s, input int h);
+    return (s - h + 65536) % 65536 < 32768;
+  endfunction
+
   // Extended number of a LAN frame and the node update, as the specification states them.
   function automatic int node_step(input logic [MacW-1:0] mac, input int s, input int lan);
     node_t n;
@@ -330,44 +352,49 @@ module bnl_decide_tb;
       n.seq_valid = 1;
       n.highest = s;
       n.wrap = 0;
+      n.kept_valid = '{0, 0};
+      n.kept = '{0, 0};
+      n.base = s;
       n.cand = '{0, 0};
-      n.cand_wrap = '{0, 0};
       n.agree = '{0, 0};
       nodes[mac] = n;
       return s;
     end
     n = nodes[mac];
-    if (near(s, n.highest)) begin
-      wrap = wrap_from(s, n.highest, n.wrap);
-      n.agree = '{0, 0};
-      if ((s - n.highest + 65536) % 65536 < 32768) begin
+
+    // numbering from the highest
+    wrap = wrap_from(s, n.highest, n.wrap);
+    if (ahead(s, n.highest)) begin
+      if (n.kept_valid[1-lan] && (n.kept[1-lan] - s + 65536) % 65536 + window < 32768) begin
+        n.wrap = wrap_from(n.kept[1-lan], n.highest, n.wrap);
+        n.highest = n.kept[1-lan];
+        wrap = wrap_from(s, n.highest, n.wrap);
+      end else begin
         n.highest = s;
         n.wrap = wrap;
       end
+      n.kept_valid = '{0, 0};
+    end else begin
+      n.kept_valid[lan] = 1;
+      n.kept[lan] = s;
+    end
+
+    // window and resynchronization
+    if (near(s, n.base)) begin
+      n.agree = '{0, 0};
+      if (ahead(s, n.base)) n.base = s;
     end else begin
       expect_outside++;
       if (n.agree[lan] > 0 && near(s, n.cand[lan])) begin
-        wrap = wrap_from(s, n.cand[lan], n.cand_wrap[lan]);
         n.agree[lan]++;
-        if ((s - n.cand[lan] + 65536) % 65536 < 32768) begin
-          n.cand[lan] = s;
-          n.cand_wrap[lan] = wrap;
-        end
+        if (ahead(s, n.cand[lan])) n.cand[lan] = s;
         if (n.agree[lan] == 4) begin
-          n.highest = n.cand[lan];
-          n.wrap = n.cand_wrap[lan];
+          n.base = n.cand[lan];
           n.agree = '{0, 0};
         end
       end else begin
-        // a frame near the other LAN's run is numbered from it
-        if (n.agree[1-lan] > 0 && near(s, n.cand[1-lan])) begin
-          wrap = wrap_from(s, n.cand[1-lan], n.cand_wrap[1-lan]);
-        end else begin
-          wrap = wrap_from(s, n.highest, n.wrap);
-        end
         n.agree[lan] = 1;
         n.cand[lan] = s;
-        n.cand_wrap[lan] = wrap;
       end
     end
     nodes[mac] = n;
@@ -1006,6 +1033,7 @@ module bnl_decide_tb;
       "interlock_window": build_interlock_window();
       "host_burst": build_host_burst(frames);
       "both_lose": build_both_lose();
+      "straddle": build_straddle();
       default:
       build_lan_stream(frames, node_count, start_seq, skew, loss_a, loss_b, other_rate,
                        reject_rate);
