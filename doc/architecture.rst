@@ -357,10 +357,14 @@ on, so records of one source keep their order into every queue.
 Admission comes before the drop-table write-back, so a first copy that no
 destination accepts never inserts.
 
-The node stage reads and writes the node's highest number, wrap count and
-its two resynchronization runs, one per receiving LAN, in one table
-operation, and derives the frame's wrap
-count for the drop-table key. Because the node table's interlock orders
+The node stage reads and writes the node's highest number and wrap count,
+its window base, its two resynchronization runs and its two kept frames,
+one of each per receiving LAN, in one table operation, and derives the
+frame's wrap count for the drop-table key. The first stage after the table
+result forms every 16-bit distance (to the highest, the window base, the run
+candidates and the kept frames) and the node's wrap count plus one, less
+one and less two, and the second adds the window and compares, so each stage holds
+one 17-bit add or compare chain and a few multiplexers. Because the node table's interlock orders
 every operation on one entry, two copies of a frame see the node state in
 arrival order, whatever their spacing.
 

@@ -43,14 +43,13 @@ tests were written from the interface note.
        window, the highest stays, and every frame is delivered twice for
        about 26,000 frames.
      - high
-     - The node follows a restart after four agreeing out-of-window frames
-       (see DR-14), and the copies of those frames are still discarded
-       through the drop table.
-     - ``top_seq_restart``, ``tables_decide_restart``, and ``prp_discard.m``
-       (a restart, with losses on one LAN at a time). With alternate losses
-       on both LANs and a window of 1 a copy is delivered twice after a
-       restart, in the model and in ``tables_decide_both_lose``, so this row
-       is not closed (see Known issues).
+     - The window follows a restart after four agreeing out-of-window
+       frames (see DR-14). The copies of those frames are still discarded
+       through the drop table, because their numbers come from the node's
+       highest and the restart rule of DR-41, not from the window.
+     - ``top_seq_restart``, ``tables_decide_restart``,
+       ``tables_decide_straddle``, and ``prp_discard.m`` (a restart, with
+       losses on either or both LANs)
    * - DR-3
      - The interlink's lowest class is full when copy A arrives. A inserts,
        is refused by admission, and copy B later hits and is discarded, so
@@ -530,3 +529,20 @@ tests were written from the interface note.
        frame, and only a link loss or a port reset cuts it.
      - ``top_regs_flush_held_host``, ``top_port_disable_lan``,
        ``top_port_disable_lan_b``, ``top_port_disable_interlink``
+   * - DR-41
+     - With ``SEQ_WINDOW`` at 1, a jump of half the space and alternate
+       losses on both LANs, no resynchronization run agrees. Each frame is
+       numbered from the other LAN's run, an in-window frame ends both runs,
+       and copy B of 65,534 is numbered from the stale highest a wrap apart
+       from copy A and is delivered twice, uncounted.
+     - high
+     - Every frame is numbered from the node's highest, now the modular
+       maximum of the numbers seen, which both LANs move alike. The window
+       and the runs move a separate window base and change no number. A
+       restart whose first frames lie on both sides of the far side of the
+       highest is caught by keeping each LAN's latest frame behind the
+       highest and numbering from it the other LAN's frame that lies just
+       behind it. The skew limit now counts runs lost on both LANs.
+     - ``tables_decide_both_lose``, ``tables_decide_both_lose_random``,
+       ``tables_decide_straddle``, and ``prp_discard.m`` at windows of 1
+       and 2 with losses on both LANs and a restart

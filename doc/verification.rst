@@ -115,12 +115,17 @@ Their tests are listed in ``dv/tables``, ``dv/bufmgr``, ``dv/mac`` and
        window of 5 and skew of 30.
    * - ``tables_decide_restart``, ``tables_decide_late_copy``,
        ``tables_decide_stray_copy``, ``tables_decide_both_out``,
-       ``tables_decide_both_lose``
+       ``tables_decide_both_lose``, ``tables_decide_straddle``
      - Directed node-stage cases: a node restarting from 30,999 to 0, one
        late out-of-window copy, a stray late copy opening a run far behind,
-       both LANs out of window at once, and alternate losses on both LANs
-       with a window of 1. The last four are the counterexamples of the
-       discard model.
+       both LANs out of window at once, alternate losses on both LANs with a
+       window of 1 after a jump of half the space, and a restart to half the
+       space from the highest with LAN A leading by 1,300 and losing the
+       first hundred frames. The last two are counterexamples of the discard
+       model's earlier rule and of its ``NoStraddle`` variant.
+   * - ``tables_decide_both_lose_random``
+     - One node at a window of 1 with 30% random loss on each LAN (so about
+       9% on both), a skew of up to 300 and a wrap from 63,000.
    * - ``tables_decide_table_access``, ``tables_decide_ecc_single``,
        ``tables_decide_ecc_double``
      - Management table operations among frame records, and injected single
@@ -1156,48 +1161,50 @@ Protocol models
 ---------------
 
 Two Murphi models, described with their limits in ``model/README.rst``, are
-run with ``make model`` outside CI, each verifier on two threads under a
+run with ``make model`` outside CI, each verifier on three threads under a
 limit of 300 s. The discard model checks the duplicate-discard protocol over
-two LANs with loss, skew, eviction, wraparound and one node restart, and the
-decision pipeline model steps the pipeline cycle by cycle with its tables,
-interlock and the admission-before-write-back order. Both are explored
-exhaustively.
+two LANs with losses on either or both, skew, eviction, wraparound and one
+node restart, and the decision pipeline model steps the pipeline cycle by
+cycle with its tables, interlock and the admission-before-write-back order.
+Both are explored exhaustively.
 
 To finish within the limit, the discard model was cut to a 3-bit sequence
-number with a window of 1, a drop table of two sets of one way, and losses on
-one LAN at a time. Between two frames that both LANs carry, only one LAN
-loses frames. The smaller sizes keep the cases the rules are written for. A
-late copy at a distance of 2 is out of window, a run can cross half the
-space, and every insert into a full set evicts. The box treats the two LANs
-alike, so either LAN may be the one that loses, and its losses still build
-up skew against the other.
+number, a drop table of two sets of one way, and one frame in flight per
+LAN. It runs at a window of 1 and at a window of 2, a quarter of the space
+like the reset value of ``SEQ_WINDOW``. The window and the resynchronization
+runs are left out, because they only count frames and never change an
+extended number. The two LANs are a scalarset, so states are explored up to
+their swap.
 
-The loss cut is not safe. With losses on both LANs in one stretch, which
-the variant ``BothLose`` allows, the model finds a copy delivered twice
-after a restart (see Known issues). The model's pass therefore covers
-losses on one LAN at a time only.
+The cut leaves out two things that matter at full size. At the cut size a
+late copy and a jump ahead together never reach the distance at which the
+restart rule takes a frame for a restart, so the model cannot show the rule
+firing without a restart. The skew limit on the other LAN's latest frame
+excludes that at full size, which the interface note argues and no run
+checks. Skew between the two LANs' latest frames beyond the frames in flight
+is not modelled either.
 
 =================================  ============================  =======  =========
 Model (``make model``)             Result                         States  Time
 =================================  ============================  =======  =========
-``decision_pipe``                  no error, complete            564,015  49 s
-``prp_discard``                    no error, complete            112,568  13 s
-``prp_discard``, ``PlanResync``    counterexample, as expected     1,412  under 1 s
-``prp_discard``, ``RunNumbering``  counterexample, as expected     9,872  1 s
-``prp_discard``, ``BothLose``      counterexample (known issue)   29,615  1 s
+``decision_pipe``                  no error, complete            564,015  131 s
+``prp_discard``, window 1          no error, complete            615,182  138 s
+``prp_discard``, window 2          no error, complete            266,370  57 s
+``prp_discard``, ``PlanResync``    counterexample, as expected     2,990  1 s
+``prp_discard``, ``NoStraddle``    counterexample, as expected   194,445  45 s
 =================================  ============================  =======  =========
 
-The figures are from one ``make model`` run with the verifiers on two
-threads, on a shared machine whose load average stayed near 50 on eight
+The figures are from one ``make model`` run with the verifiers on three
+threads, on a shared machine whose load average stayed near 60 on eight
 cores. With several threads the search order varies, so the variants' state
 counts and traces differ from run to run.
 
-The ``PlanResync`` and ``RunNumbering`` variants give their counterexamples
-at the cut size too, and are repeated by the directed tests
-``tables_decide_late_copy`` and ``tables_decide_stray_copy``. The model's
-earlier finding that one run shared by both LANs fails is repeated by
-``tables_decide_both_out``, and the ``BothLose`` counterexample by
-``tables_decide_both_lose``, which fails (see Known issues).
+The ``PlanResync`` counterexample is repeated by the directed test
+``tables_decide_late_copy``, and the ``NoStraddle`` counterexample by
+``tables_decide_straddle``. The earlier rule's failures are kept as directed
+tests: one run shared by both LANs (``tables_decide_both_out``), numbering
+from an open run (``tables_decide_stray_copy``) and alternate losses on
+both LANs at a window of 1 (``tables_decide_both_lose``).
 
 Mutants
 -------
@@ -1507,18 +1514,21 @@ reports it without failing.
 Discard rules and throughput
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- ``tables_decide_both_lose`` fails. The discard rules let a copy through
-  twice when both LANs lose alternate frames after a sequence jump of half
-  the space and ``SEQ_WINDOW`` is 1, which the register allows. No
-  resynchronization run ever agrees, and when a frame comes within the window
-  behind the highest and ends both runs, the late copy of a frame that a run
-  numbered gets another wrap count, so copy B of 65,534 is delivered a second
-  time. The RTL follows the rule, so the rule or its limits in the interface
-  note must change. The case needs losses on both LANs, outside the
-  single-LAN failure that the box must ride through, but it is a duplicate
-  delivery and blocks a release. The discard model finds it as its
-  ``BothLose`` variant (``make model``). The model holds exhaustively only
-  with losses on one LAN at a time.
+- The restart rule of the node stage takes a frame ahead of the highest
+  that lies less than 32,768 - ``SEQ_WINDOW`` behind the other LAN's kept
+  frame for the first frame after a restart. That it never fires without a
+  restart rests on the skew limit's clause on the other LAN's latest frame,
+  which the interface note argues. The discard model cannot reach that
+  distance at its cut size, and no test drives a case that comes close.
+- A run of frames lost on both LANs longer than the skew limit is outside
+  the limits. The box then numbers the node's next frames as after a restart,
+  and a frame can match a stale entry of the frame one wrap earlier, as it
+  would in a box keyed on the bare sequence number. No model or test covers
+  this case.
+- The node entry grew by 34 bits (the window base and a kept frame per LAN,
+  less the run candidates' wrap counts), which widens the node table's bank
+  word. Synthesis, layout and the equivalence runs of the README were made
+  before this change and have not been repeated.
 - The decision pipeline takes a record every 2.52 cycles with 64 active
   nodes and every 8.08 cycles from a single node (``tables_decide_rate_*``),
   against the one every two cycles the architecture planned. The write-back
@@ -1623,7 +1633,6 @@ Release
 ~~~~~~~
 
 Release 1.0 is not tagged. Every feature of the requirements is present,
-but the duplicate delivery of ``tables_decide_both_lose``, the buffer
-manager's negative setup slack, the layout of the decision pipeline's own
-logic and of the whole block, and the two surviving planted faults stand
-against it.
+but the buffer manager's negative setup slack, the layout of the decision
+pipeline's own logic and of the whole block, and the two surviving planted
+faults stand against it.
