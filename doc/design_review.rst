@@ -47,9 +47,11 @@ tests were written from the interface note.
        frames (see DR-14). The copies of those frames are still discarded
        through the drop table, because their numbers come from the node's
        highest and the restart rule of DR-41, not from the window.
-     - ``top_seq_restart``, ``tables_decide_restart``,
-       ``tables_decide_straddle``, and ``prp_discard.m`` (a restart, with
-       losses on either or both LANs)
+     - ``tables_decide_restart``, ``tables_decide_straddle``, and
+       ``prp_discard.m`` (a restart, with losses on either or both LANs).
+       ``top_seq_restart`` restarts while copies of the previous sequence
+       are still in flight, outside the restart limit, and fails (see Known
+       issues).
    * - DR-3
      - The interlink's lowest class is full when copy A arrives. A inserts,
        is refused by admission, and copy B later hits and is discarded, so

@@ -853,7 +853,9 @@ keeps to these limits:
 - The forget time is shorter than 256 sequence wraps of the fastest node.
   A node sending 64-byte frames at full rate wraps every 4.4 ms, so the limit
   is 1.1 s.
-- A node restarts its sequence only after its entries have aged out.
+- A node restarts its sequence only after its entries have aged out, so no
+  copy of a frame from before the restart is still on its way. Such a late
+  copy can be numbered a wrap apart from its first copy and delivered twice.
 
 Errors and recovery
 -------------------

@@ -1514,6 +1514,19 @@ reports it without failing.
 Discard rules and throughput
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+- ``top_seq_restart`` fails. It restarts the node's sequence from 30,199 to
+  0 and from 199 to 40,000 while LAN B, a few frames behind, still carries
+  copies of the previous sequence. That is outside the restart limit of the
+  interface note, which requires the node's entries to have aged out first.
+  The node's highest stays at 30,199 through the first restart, the jump to
+  40,000 moves it forward by 9,801, and the late LAN B copies of the last
+  frames before the jump then lie ahead of it and are numbered a wrap apart
+  from their LAN A copies. Three frames reach the interlink twice, uncounted. The test passed
+  with the earlier rule, whose highest followed the restart through the
+  window. A highest that moves back to a resynchronization run or to a frame
+  far behind it failed the discard model (a later frame came half the space
+  ahead of a highest pulled back to an older frame), so the test is listed
+  here until it keeps to the limit.
 - The restart rule of the node stage takes a frame ahead of the highest
   that lies less than 32,768 - ``SEQ_WINDOW`` behind the other LAN's kept
   frame for the first frame after a restart. That it never fires without a
