@@ -128,7 +128,7 @@ Register map
    * - 0x054
      - ``SEQ_WINDOW``
      - RW, shadowed
-     - Bits 15:0, sequence window around a node's highest number. Reset 16,384.
+     - Bits 15:0, sequence window around a node's window base. Reset 16,384.
    * - 0x058
      - ``DROP_FORGET``
      - RW, shadowed
