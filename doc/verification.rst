@@ -1616,6 +1616,10 @@ Proofs
   the check is bounded at 12 cycles, short of the first release.
 - The hashed-table proof leaves out ECC errors and indexed writes of a key
   that the table holds elsewhere.
+- ``bnl_hash_table.sby`` ran past the 300 s limit of ``make formal`` with a
+  load average near 60 on 8 cores. Run again with ``FORMAL_TIME_LIMIT=1200``
+  all four tasks passed in 944 s, so on a loaded machine the job can fail
+  ``make formal`` by time alone.
 
 Implementation
 ~~~~~~~~~~~~~~
