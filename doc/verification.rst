@@ -74,9 +74,9 @@ Unit tests
 ----------
 
 The hashed tables with the decision pipeline, the buffer manager, the MAC
-with its crossing FIFO, and the SECDED codec have testbenches of their own.
-Their tests are listed in ``dv/tables``, ``dv/bufmgr``, ``dv/mac`` and
-``dv/common``.
+with its crossing FIFO, the port time references, and the SECDED codec have
+testbenches of their own. Their tests are listed in ``dv/tables``,
+``dv/bufmgr``, ``dv/mac``, ``dv/tsu`` and ``dv/common``.
 
 .. list-table::
    :header-rows: 1
@@ -233,6 +233,20 @@ Their tests are listed in ``dv/tables``, ``dv/bufmgr``, ``dv/mac`` and
        read.
    * - ``cdc_fifo_jitter_*`` (four tests)
      - The same four ratios with the late-resolving synchronizer model.
+   * - ``tsu_time_reference``, ``tsu_time_reference_b``
+     - Three ports, the timestamp unit and the ingress-time pipeline, with
+       each port clock a few ppm off nominal and at a random phase. Frames
+       arrive on every port with random start lanes and receive latencies,
+       and each is sent on again from the ports that PRP forwards it to,
+       with the editor's part of the correction added by the testbench from
+       the unit's reference pair. The testbench keeps its own T, advanced by
+       the addend at every core edge and linear between edges. Every ingress
+       time and every egress time (ingress time plus the correction added)
+       must lie within the stated sampling error (half a core cycle and
+       0.1 ns) of T at the edge that samples the start word, less the
+       receive latency. The interface note does not fix the phase of T, so
+       one common offset is allowed, and every added correction must be
+       within twice that error of the residence between the two edges.
 
 Top-level tests
 ---------------
