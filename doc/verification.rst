@@ -1555,13 +1555,13 @@ Discard rules and throughput
 Planted faults and tests
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-- Planted faults M33 and M36 survive and are left out of ``make mutants-ci``
-  (``MUTANTS_OUT_OF_CI`` in the Makefile), so ``make mutants`` fails on them.
+- Planted fault M33 survives and is left out of ``make mutants-ci``
+  (``MUTANTS_OUT_OF_CI`` in the Makefile), so ``make mutants`` fails on it.
   M33 serves the port FIFOs in a fixed order instead of round robin, which
-  the interface note does not constrain. M36 makes the port time references
-  lag, and the PTP correction error it causes (4.2 ns in
-  ``top_ptp_residence``) stays within the 6.4 ns bound. Neither has a test or
-  a proof, and both waivers are taken (M20, M27).
+  the interface note does not constrain. It has no test or proof, and both
+  waivers are taken (M20, M27). M36, which makes the port time references
+  lag within the 6.4 ns bound, is killed by ``tsu_time_reference`` and is
+  back in CI.
 - ``top_commit_traffic`` fails under Verilator in ``make coverage``. After
   the commit that turns host broadcast forwarding off, the model sees a
   broadcast frame reach the host that it did not expect. The test passes in
