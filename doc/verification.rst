@@ -1562,6 +1562,13 @@ Planted faults and tests
   waivers are taken (M20, M27). M36, which makes the port time references
   lag within the 6.4 ns bound, is killed by ``tsu_time_reference`` and is
   back in CI.
+- The interface note does not fix the phase of T, so ``tsu_time_reference``
+  checks the time stamps against one common offset. Taken against the
+  published count at the edge that samples the start word, every ingress
+  and egress time in that test lies 5.5 to 7.3 ns early, one port period
+  less the sampling error. The timestamp unit refers each port count to the
+  edge that launches the word, on both sides, so the residence is
+  unaffected. The note should say which edge it means.
 - ``top_commit_traffic`` fails under Verilator in ``make coverage``. After
   the commit that turns host broadcast forwarding off, the model sees a
   broadcast frame reach the host that it did not expect. The test passes in
