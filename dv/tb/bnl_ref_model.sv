@@ -38,6 +38,7 @@ package bnl_ref_model;
     // CONFIGURATION
     mac_t box_mac = 48'h02_00_00_00_00_01;
     bit host_broadcast = 1;
+    bit host_broadcast_open = 0;  // a commit may apply either value of host_broadcast
     bit host_multicast = 0;
     bit host_promiscuous = 0;
     bit host_supervision = 0;
@@ -103,7 +104,7 @@ package bnl_ref_model;
     function bit host_wanted(byte_q_t data);
       if (get_mac(data, 0) == box_mac) return 1;
       if (host_promiscuous) return 1;
-      if (is_broadcast(data)) return host_broadcast;
+      if (is_broadcast(data)) return host_broadcast || host_broadcast_open;
       if (is_group(data)) return host_multicast;
       return 0;
     endfunction

@@ -1431,14 +1431,18 @@ endtask
 // Broadcast frames from all three ports run at line rate while software
 // turns the broadcast bit of HOST_FILTER off and on again. Frames that end
 // at the pins after a commit has been answered must follow the new value,
-// and those that end around it may follow either.
+// and those that end around it may follow either. The model takes a frame
+// that ends in that window as wanted under either value and as optional at
+// the host, because it may be decided before or after the commit.
 task automatic commit_host_broadcast(bit enable);
   model.tolerant_port[3] = 1;
+  model.host_broadcast_open = 1;
   #(200.0);
   reg_write(RegHostFilter, 32'(enable));
   commit();
   port_cycles(4);
-  model.host_broadcast   = enable;
+  model.host_broadcast = enable;
+  model.host_broadcast_open = 0;
   model.tolerant_port[3] = 0;
 endtask
 
