@@ -15,8 +15,11 @@ module bnl_tsu_tb;
   // The core runs at the period of the default addend and each port a few ppm off
   // nominal, so the port edges sweep every phase of the core clock.
   localparam realtime CorePeriod = 1.7391304;
-  localparam realtime PortPeriod[NumXgmii] = '{6.4 * (1.0 + 40.0e-6), 6.4 * (1.0 - 30.0e-6),
-                                               6.4 * (1.0 + 10.0e-6)};
+  localparam realtime PortPeriod[NumXgmii] = '{
+      6.4 * (1.0 + 40.0e-6),
+      6.4 * (1.0 - 30.0e-6),
+      6.4 * (1.0 + 10.0e-6)
+  };
   localparam logic [AddendW-1:0] DefaultAddend = 32'h01BD_37A7;
   localparam realtime LaneFour = 3.2;
   localparam longint WatchdogCycles = 400_000;
@@ -42,7 +45,7 @@ module bnl_tsu_tb;
   // TIME BASE OF THE TESTBENCH
   // T advances by the addend at every core edge and is taken as linear between
   // edges. Its origin is free, so every check below compares offsets from it.
-  longint core_edges = 0;
+  longint  core_edges = 0;
   realtime last_core_edge = 0.0;
 
   always @(posedge clk_core) begin
@@ -62,14 +65,14 @@ module bnl_tsu_tb;
   endfunction
 
   // CHECKS
-  int errors = 0;
+  int  errors = 0;
   real offset_min = 1.0e18;
   real offset_max = -1.0e18;
   real residence_error_max = 0.0;
-  int ingress_events = 0;
-  int egress_events = 0;
-  int lane4_in = 0;
-  int lane4_out = 0;
+  int  ingress_events = 0;
+  int  egress_events = 0;
+  int  lane4_in = 0;
+  int  lane4_out = 0;
 
   function automatic void fail(string text);
     errors++;
@@ -101,17 +104,17 @@ module bnl_tsu_tb;
       .time_bus  (time_bus)
   );
 
-  logic                               start = 1'b0;
-  logic [                   PortW-1:0] start_port = '0;
-  logic [              PortCycleW-1:0] start_cycle = '0;
-  logic                               start_lane4 = 1'b0;
-  logic [NumXgmii-1:0][         15:0] rx_latency_ns;
+  logic                        start = 1'b0;
+  logic [     PortW-1:0]       start_port = '0;
+  logic [PortCycleW-1:0]       start_cycle = '0;
+  logic                        start_lane4 = 1'b0;
+  logic [  NumXgmii-1:0][15:0] rx_latency_ns;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NumXgmii-1:0]                busy_port;
+  logic [  NumXgmii-1:0]       busy_port;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                               done;
-  logic [                   PortW-1:0] done_port;
-  ts_t                                done_time;
+  logic                        done;
+  logic [     PortW-1:0]       done_port;
+  ts_t                         done_time;
 
   assign rx_latency_ns = cfg.cfg.rx_latency_ns;
 
@@ -197,7 +200,7 @@ module bnl_tsu_tb;
   // the frame is then owed to the ports that PRP forwards it to.
   always @(posedge clk_core) begin
     if (done && !rst_core) begin
-      int port;
+      int  port;
       real reference;
       real offset;
       port = int'(done_port);
@@ -328,7 +331,8 @@ module bnl_tsu_tb;
           word.ptp_update = w == 0;
           word.corr_offset = LenW'(want.corr_offset);
           word.ref_cycle = time_bus.ref_cycle[p];
-          for (int i = 0; i < 8; i++) if (8 * w + i < length) word.data[8*i+:8] = want.stored[8*w+i];
+          for (int i = 0; i < 8; i++)
+          if (8 * w + i < length) word.data[8*i+:8] = want.stored[8*w+i];
           words.push_back(word);
         end
         for (int i = 0; i < 8; i++) want.stored[want.corr_offset+i] = want.field[63-8*i-:8];
@@ -357,7 +361,7 @@ module bnl_tsu_tb;
               out_reference = time_now() + (lane == 4 ? LaneFour : 0.0);
               if (lane == 4) lane4_out++;
               wire_state = WIRE_PREAMBLE;
-              preamble = 0;
+              preamble   = 0;
               wire_bytes.delete();
             end
           end
@@ -367,7 +371,8 @@ module bnl_tsu_tb;
           end
           default: begin
             if (control) begin
-              if (value != Terminate) fail($sformatf("port %0d: control %02x in a frame", p, value));
+              if (value != Terminate)
+                fail($sformatf("port %0d: control %02x in a frame", p, value));
               else tx_check(wire_bytes, out_reference);
               wire_state = WIRE_IDLE;
             end else begin
@@ -494,9 +499,13 @@ module bnl_tsu_tb;
       @(posedge clk_core);
       waited++;
       if (waited > 300_000) begin
-        fail($sformatf("%0d ingress times and %0d of %0d egress frames after %0d core cycles",
-                       ingress_events, egress_events,
-                       tx_frames_owed[0] + tx_frames_owed[1] + tx_frames_owed[2], waited));
+        fail($sformatf(
+             "%0d ingress times and %0d of %0d egress frames after %0d core cycles",
+             ingress_events,
+             egress_events,
+             tx_frames_owed[0] + tx_frames_owed[1] + tx_frames_owed[2],
+             waited
+             ));
         break;
       end
     end
@@ -510,8 +519,11 @@ module bnl_tsu_tb;
     $display("BNL_MEASURE tsu_time_spread_ns=%.3f tsu_residence_error_ns=%.3f",
              offset_max - offset_min, residence_error_max);
     if (offset_max - offset_min > 2.0 * EventBound) begin
-      fail($sformatf("time stamps spread over %.3f ns, more than twice the %.3f ns sampling error",
-                     offset_max - offset_min, EventBound));
+      fail($sformatf(
+           "time stamps spread over %.3f ns, more than twice the %.3f ns sampling error",
+           offset_max - offset_min,
+           EventBound
+           ));
     end
     if (ingress_events != 3 * frames) begin
       fail($sformatf("%0d ingress times for %0d frames", ingress_events, 3 * frames));
