@@ -1569,18 +1569,26 @@ Planted faults and tests
   less the sampling error. The timestamp unit refers each port count to the
   edge that launches the word, on both sides, so the residence is
   unaffected. The note should say which edge it means.
-- ``top_commit_traffic`` fails under Verilator in ``make coverage``. After
-  the commit that turns host broadcast forwarding off, the model sees a
-  broadcast frame reach the host that it did not expect. The test passes in
-  the team simulator (``make test``), and the cause, a testbench race or the
-  RTL's commit boundary, has not been traced. It is in
-  ``dv/known_failures.list``, so its coverage data is left out.
+- ``top_commit_traffic`` failed under Verilator in ``make coverage`` because
+  of the model, not of a race or of the RTL. A broadcast frame that ends in
+  the window of the commit that turns host broadcast on may be decided after
+  the commit, and the box then sends it to the host, as the interface note
+  allows. The model took such a frame under the old value only and did not
+  expect it. The two simulators draw different random traffic, and the team
+  simulator met the same failure with seeds 101 and 102. The model now takes
+  a frame in the window as wanted under either value and optional at the
+  host, and the test passes in the team simulator with seeds 75 and 101 to
+  103. It has not yet been run under Verilator with that model, so it stays
+  in ``dv/known_failures.list`` and its coverage data is left out.
 - ``RX_OVERFLOW`` is reached only with the core clock below its specified
-  rate (``top_regs_rx_overflow``, 3.0 ns). Under Verilator that test does not
-  end (the cycle watchdog fired after 4,000,001 core cycles), so
-  ``make coverage`` leaves it out, as it leaves out ``top_skew_full`` for its
-  run time (``COVERAGE_SKIP``). Leaving a test out can only lower the
-  figures.
+  rate (``top_regs_rx_overflow``, 3.0 ns). Under Verilator that test did not
+  end at commit 790d2fb (the cycle watchdog fired after 4,000,001 core cycles
+  in its drain step), so ``make coverage`` leaves it out, as it leaves out
+  ``top_skew_full`` for its run time (``COVERAGE_SKIP``). On this tree the
+  coverage model of the default build runs it to a pass with seed 74, the
+  seed of its line, in 464 µs of simulated time (270 s of wall time on a
+  shared machine), and with seed 75 as well. The hang was not traced, because it no longer occurs.
+  Leaving a test out can only lower the figures.
 - ``bufmgr_random_start``, ``mac_random_start_*`` and ``top_random_start_*``
   start from random two-state values in the simulator. Verilator does not
   take that start, so under ``make coverage`` they start from its own
