@@ -372,8 +372,9 @@ tests were written from the interface note.
      - medium
      - Eight rows drawn by the same script in those units, two each, half in
        control logic. Every row of the table runs in ``make mutants-ci`` but
-       M33 and M36, which survive with no test or proof (see Known issues).
-     - ``make mutants``
+       M33, which survives with no test or proof (see Known issues). M36 is
+       killed by ``tsu_time_reference``.
+     - ``make mutants``, ``dv/mutants/run.py --rows M36``
    * - DR-30
      - The hashed-table engine carries all 16 decoded ways, with their error
        and liveness flags, through every stage up to the result, although
