@@ -1246,8 +1246,11 @@ but M33 and M36 (``MUTANTS_OUT_OF_CI``).
        M20 and M27 waived, exit 0, 16 min 18 s of wall time on a shared
        machine
    * - ``make mutants``, 36 rows
-     - not run on this tree. M33 and M36 survived its last run and have no
+     - not run on this tree. M33 and M36 survived its last run. M33 has no
        test or proof since (see Known issues).
+   * - ``dv/mutants/run.py --jobs 3 --rows M36``
+     - M36 killed by ``tsu_time_reference``, whose time stamps spread over
+       4.66 ns against the 1.94 ns its check allows
 
 Synthesis, netlist simulation and layout
 ----------------------------------------
@@ -1587,8 +1590,9 @@ Planted faults and tests
   ``top_skew_full`` for its run time (``COVERAGE_SKIP``). On this tree the
   coverage model of the default build runs it to a pass with seed 74, the
   seed of its line, in 464 µs of simulated time (270 s of wall time on a
-  shared machine), and with seed 75 as well. The hang was not traced, because it no longer occurs.
-  Leaving a test out can only lower the figures.
+  shared machine), and with seed 75 as well. The hang was not traced,
+  because it no longer occurs. Leaving a test out can only lower the
+  figures.
 - ``bufmgr_random_start``, ``mac_random_start_*`` and ``top_random_start_*``
   start from random two-state values in the simulator. Verilator does not
   take that start, so under ``make coverage`` they start from its own
