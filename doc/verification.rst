@@ -74,9 +74,9 @@ Unit tests
 ----------
 
 The hashed tables with the decision pipeline, the buffer manager, the MAC
-with its crossing FIFO, and the SECDED codec have testbenches of their own.
-Their tests are listed in ``dv/tables``, ``dv/bufmgr``, ``dv/mac`` and
-``dv/common``.
+with its crossing FIFO, the port time references, and the SECDED codec have
+testbenches of their own. Their tests are listed in ``dv/tables``,
+``dv/bufmgr``, ``dv/mac``, ``dv/tsu`` and ``dv/common``.
 
 .. list-table::
    :header-rows: 1
@@ -238,6 +238,20 @@ Their tests are listed in ``dv/tables``, ``dv/bufmgr``, ``dv/mac`` and
        read.
    * - ``cdc_fifo_jitter_*`` (four tests)
      - The same four ratios with the late-resolving synchronizer model.
+   * - ``tsu_time_reference``, ``tsu_time_reference_b``
+     - Three ports, the timestamp unit and the ingress-time pipeline, with
+       each port clock a few ppm off nominal and at a random phase. Frames
+       arrive on every port with random start lanes and receive latencies,
+       and each is sent on again from the ports that PRP forwards it to,
+       with the editor's part of the correction added by the testbench from
+       the unit's reference pair. The testbench keeps its own T, advanced by
+       the addend at every core edge and linear between edges. Every ingress
+       time and every egress time (ingress time plus the correction added)
+       must lie within the stated sampling error (half a core cycle and
+       0.1 ns) of T at the edge that samples the start word, less the
+       receive latency. The interface note does not fix the phase of T, so
+       one common offset is allowed, and every added correction must be
+       within twice that error of the residence between the two edges.
 
 Top-level tests
 ---------------
@@ -1239,8 +1253,11 @@ but M33 and M36 (``MUTANTS_OUT_OF_CI``).
        M20 and M27 waived, exit 0, 16 min 18 s of wall time on a shared
        machine
    * - ``make mutants``, 36 rows
-     - not run on this tree. M33 and M36 survived its last run and have no
+     - not run on this tree. M33 and M36 survived its last run. M33 has no
        test or proof since (see Known issues).
+   * - ``dv/mutants/run.py --jobs 3 --rows M36``
+     - M36 killed by ``tsu_time_reference``, whose time stamps spread over
+       4.66 ns against the 1.94 ns its check allows
 
 Synthesis, netlist simulation and layout
 ----------------------------------------
@@ -1564,24 +1581,40 @@ Discard rules and throughput
 Planted faults and tests
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-- Planted faults M33 and M36 survive and are left out of ``make mutants-ci``
-  (``MUTANTS_OUT_OF_CI`` in the Makefile), so ``make mutants`` fails on them.
+- Planted fault M33 survives and is left out of ``make mutants-ci``
+  (``MUTANTS_OUT_OF_CI`` in the Makefile), so ``make mutants`` fails on it.
   M33 serves the port FIFOs in a fixed order instead of round robin, which
-  the interface note does not constrain. M36 makes the port time references
-  lag, and the PTP correction error it causes (4.2 ns in
-  ``top_ptp_residence``) stays within the 6.4 ns bound. Neither has a test or
-  a proof, and both waivers are taken (M20, M27).
-- ``top_commit_traffic`` fails under Verilator in ``make coverage``. After
-  the commit that turns host broadcast forwarding off, the model sees a
-  broadcast frame reach the host that it did not expect. The test passes in
-  the team simulator (``make test``), and the cause, a testbench race or the
-  RTL's commit boundary, has not been traced. It is in
-  ``dv/known_failures.list``, so its coverage data is left out.
+  the interface note does not constrain. It has no test or proof, and both
+  waivers are taken (M20, M27). M36, which makes the port time references
+  lag within the 6.4 ns bound, is killed by ``tsu_time_reference`` and is
+  back in CI.
+- The interface note does not fix the phase of T, so ``tsu_time_reference``
+  checks the time stamps against one common offset. Taken against the
+  published count at the edge that samples the start word, every ingress
+  and egress time in that test lies 5.5 to 7.3 ns early, one port period
+  less the sampling error. The timestamp unit refers each port count to the
+  edge that launches the word, on both sides, so the residence is
+  unaffected. The note should say which edge it means.
+- ``top_commit_traffic`` failed under Verilator in ``make coverage`` because
+  of the model, not of a race or of the RTL. A broadcast frame that ends in
+  the window of the commit that turns host broadcast on may be decided after
+  the commit, and the box then sends it to the host, as the interface note
+  allows. The model took such a frame under the old value only and did not
+  expect it. The two simulators draw different random traffic, and the team
+  simulator met the same failure with seeds 101 and 102. The model now takes
+  a frame in the window as wanted under either value and optional at the
+  host, and the test passes in the team simulator with seeds 75 and 101 to
+  103. It has not yet been run under Verilator with that model, so it stays
+  in ``dv/known_failures.list`` and its coverage data is left out.
 - ``RX_OVERFLOW`` is reached only with the core clock below its specified
-  rate (``top_regs_rx_overflow``, 3.0 ns). Under Verilator that test does not
-  end (the cycle watchdog fired after 4,000,001 core cycles), so
-  ``make coverage`` leaves it out, as it leaves out ``top_skew_full`` for its
-  run time (``COVERAGE_SKIP``). Leaving a test out can only lower the
+  rate (``top_regs_rx_overflow``, 3.0 ns). Under Verilator that test did not
+  end at commit 790d2fb (the cycle watchdog fired after 4,000,001 core cycles
+  in its drain step), so ``make coverage`` leaves it out, as it leaves out
+  ``top_skew_full`` for its run time (``COVERAGE_SKIP``). On this tree the
+  coverage model of the default build runs it to a pass with seed 74, the
+  seed of its line, in 464 µs of simulated time (270 s of wall time on a
+  shared machine), and with seed 75 as well. The hang was not traced,
+  because it no longer occurs. Leaving a test out can only lower the
   figures.
 - ``bufmgr_random_start``, ``mac_random_start_*`` and ``top_random_start_*``
   start from random two-state values in the simulator. Verilator does not
