@@ -319,11 +319,13 @@ first, then the write-back of a corrected descriptor, then the release, then
 the readers (port 0 first), and the audit last.
 
 A descriptor read with one flipped bit is corrected, counted and written back.
-One write-back waits at a time, and reads are held while it waits, so no read
-fetches the old word after the count. A commit write to the same handle
-cancels the write-back, a read whose handle the commit rewrote while the read
-was in flight is not written back, and reads of the handle already in flight
-are not counted again.
+Corrections wait in a queue of four entries until the port is free of commit
+writes. No read is granted while a write-back waits or while a single-bit
+error is at the response, so no read fetches an old word after its count, and
+no more corrections can arrive than the four reads in flight. A commit write
+to the same handle cancels a waiting write-back, a read whose handle the
+commit rewrote while the read was in flight is not written back, and reads of
+the handle already in flight are not counted again.
 
 When an owed mask empties, the release pipeline reads the descriptor and
 frees its cells. The leak audit walks the live handles, marks the handle

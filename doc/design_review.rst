@@ -333,8 +333,8 @@ tests were written from the interface note.
        its handle and no handle to count again once written back.
      - ``bufmgr_descriptor_ecc``, ``bufmgr_descriptor_single`` and
        ``top_ecc_descriptor_single`` (one count per flipped bit, not one per
-       read). No test is known to reach the race with a commit write, which
-       the assertions would catch in any run that does.
+       read), and ``bufmgr_descriptor_writeback``, which lines corrected
+       reads up with commit writes of other handles and of their own.
    * - DR-27
      - The register block is checked only through the traffic tests. No
        stimulus within the specified clocks fills an ingress FIFO, so a
@@ -549,3 +549,17 @@ tests were written from the interface note.
      - ``tables_decide_both_lose``, ``tables_decide_both_lose_random``,
        ``tables_decide_straddle``, and ``prp_discard.m`` at windows of 1
        and 2 with losses on both LANs and a restart
+   * - DR-42
+     - Two descriptors are read with one flipped bit each while commit
+       writes hold the table's port. Only one write-back could wait, so the
+       second correction was counted but not written back, and its next
+       read corrected and counted the same bit again.
+     - low
+     - Corrections wait in a four-entry queue until they are written back.
+       Reads are held while any write-back waits and while a single-bit
+       error is at the response, so at most four corrections can follow one
+       another. The bound checker fails a correction that finds the queue
+       full or a handle counted twice between commit writes.
+     - ``bufmgr_descriptor_writeback`` (a write-back behind commit writes,
+       six corrections at once, a stale correction, two reads of one handle
+       and a cancelled write-back), ``bufmgr_descriptor_single``

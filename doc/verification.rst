@@ -188,6 +188,16 @@ testbenches of their own. Their tests are listed in ``dv/tables``,
        with slow readers and the audit sweeping back to back, so each
        descriptor is read many times. The corrected count must equal the
        number of errors, because each corrected descriptor is written back.
+   * - ``bufmgr_descriptor_writeback``
+     - The descriptor table alone (``bnl_bufmgr_desc_tb``). Directed cases
+       line corrected reads up with commit writes: a write-back held behind
+       them, six corrections at once that fill the write-back queue, a
+       commit write of the handle while its read is in flight, two reads of
+       one handle, and a waiting write-back cancelled by a commit write.
+       Each case must count every flipped bit once, and a second read of
+       every handle must find it clean. A random phase of 20,000 cycles
+       follows, after which two reads of every handle must leave the second
+       read with nothing to correct.
    * - ``bufmgr_audit_light``, ``bufmgr_audit_heavy``
      - The leak audit under light load, and running back to back under heavy
        load with link drops, recoveries and descriptor errors.
@@ -1573,10 +1583,6 @@ Discard rules and throughput
   ingress FIFO can never overflow under that load.
 - Supervision frames that the host sends take the highest class, like those
   the box builds, because the admission request cannot tell them apart.
-- The descriptor table holds one write-back at a time. A second descriptor
-  corrected while the first write-back still waits behind a commit write is
-  counted but not written back, so its next read corrects and counts it
-  again. No test has met this case.
 
 Planted faults and tests
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1627,11 +1633,6 @@ Planted faults and tests
 - The refusal range of ``top_oversubscribed`` rests on allowances of the
   model (two frames while the queue forms, four past the queues, two per
   higher class) that the interface note does not state.
-- Three cover points of the descriptor table's checker are missed
-  (``c_fix_dropped``, ``c_fix_waits``, ``c_stale_correction``). No test
-  lines a corrected descriptor read up with a commit write or a second
-  correction. They are listed in ``dv/coverage_known_misses.txt``, which
-  ``make coverage`` reports without failing.
 - ``top_skew_full`` ran past the 900 s wall-clock limit of ``make test`` in
   a run of three tests at a time with a load average near 40 on 8 cores, so
   it failed there. Run again with a limit of 3,600 s it passed in 1,001 s

@@ -842,14 +842,6 @@ module bnl_bufmgr_tb;
     resets_done++;
   endtask
 
-  // A correction that meets a write-back still waiting is not written back, and
-  // its descriptor may then count again.
-  int unsigned fixes_dropped = 0;
-
-  always @(posedge clk) begin
-    if (!rst && dut.u_desc.fix_dropped) fixes_dropped++;
-  end
-
   // EVENT COUNTS
   int unsigned count_no_buffer[NumPorts];
   int unsigned count_buf_corrected = 0;
@@ -1128,13 +1120,9 @@ module bnl_bufmgr_tb;
     // Every descriptor is read at least once, by its release, and a corrected
     // one is written back, so each single-bit error counts once however often
     // its descriptor is read.
-    if (resets == 0 && (count_desc_corrected < desc_singles_done
-        || fixes_dropped == 0 && count_desc_corrected != desc_singles_done)) begin
+    if (resets == 0 && count_desc_corrected != desc_singles_done) begin
       fail($sformatf(
-           "%0d corrected descriptors counted, %0d injected, %0d write-backs dropped",
-           count_desc_corrected,
-           desc_singles_done,
-           fixes_dropped
+           "%0d corrected descriptors counted, %0d injected", count_desc_corrected, desc_singles_done
            ));
     end
     if (resets == 0 && count_reclaimed != expected_orphans) begin

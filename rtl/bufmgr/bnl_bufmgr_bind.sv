@@ -100,7 +100,8 @@ bind bnl_bufmgr_desc bnl_bufmgr_desc_checker u_desc_checker (
     .fix_handle  (fix_handle),
     .fix_desc    (fix_desc),
     .fix_issue   (fix_issue),
-    .fix_dropped (fix_dropped)
+    .fix_load    (fix_load),
+    .fix_full    (fix_full)
 );
 
 bind bnl_bufmgr_fifo bnl_bufmgr_fifo_checker #(

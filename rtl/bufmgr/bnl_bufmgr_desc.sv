@@ -35,74 +35,85 @@ module bnl_bufmgr_desc
 );
 
   localparam int CodeW = secded_code_w(DescW);
+  localparam int ReadLatency = 4;  // grant to response
+  localparam int FixDepth = ReadLatency;
+  localparam int FixIndexW = $clog2(FixDepth);
 
   // GRANT
-  logic              grant_valid;
-  logic  [ TagW-1:0] grant_tag;
-  cell_t             grant_handle;
-  desc_t             encode_desc;
-  logic  [CodeW-1:0] write_code;
-  logic  [CodeW-1:0] flip;
-  logic              inject_now;
-  logic              inject_taken;
+  logic                  grant_valid;
+  logic  [     TagW-1:0] grant_tag;
+  cell_t                 grant_handle;
+  desc_t                 encode_desc;
+  logic  [    CodeW-1:0] write_code;
+  logic  [    CodeW-1:0] flip;
+  logic                  inject_now;
+  logic                  inject_taken;
 
   // RAM PORT
-  logic              ram_en;
-  logic              ram_we;
-  cell_t             ram_addr;
-  logic  [CodeW-1:0] ram_wdata;
-  logic  [CodeW-1:0] ram_rdata;
+  logic                  ram_en;
+  logic                  ram_we;
+  cell_t                 ram_addr;
+  logic  [    CodeW-1:0] ram_wdata;
+  logic  [    CodeW-1:0] ram_rdata;
 
   // READ PIPELINE
-  logic              s1_valid;
-  logic  [ TagW-1:0] s1_tag;
-  cell_t             s1_handle;
-  logic              s1_poisoned;
-  logic              s1_fixed;
-  logic              s2_valid;
-  logic  [ TagW-1:0] s2_tag;
-  cell_t             s2_handle;
-  logic              s2_poisoned;
-  logic              s2_stale;
-  logic              s2_fixed;
-  logic              s3_valid;
-  logic  [ TagW-1:0] s3_tag;
-  cell_t             s3_handle;
-  logic              s3_poisoned;
-  logic              s3_stale;
-  logic              s3_fixed;
-  logic  [CodeW-1:0] s3_code;
-  desc_t             s3_desc;
-  logic              s3_single;
-  logic              s3_double;
-  logic              s4_poisoned;
-  logic              s4_single;
-  logic              s4_double;
-  logic              s4_stale;
-  logic              s4_fixed;
-  logic              already_poisoned;
-  logic              already_fixed;
-  logic              stale_now;
+  logic                  s1_valid;
+  logic  [     TagW-1:0] s1_tag;
+  cell_t                 s1_handle;
+  logic                  s1_poisoned;
+  logic                  s2_valid;
+  logic  [     TagW-1:0] s2_tag;
+  cell_t                 s2_handle;
+  logic                  s2_poisoned;
+  logic                  s2_stale;
+  logic                  s2_fixed;
+  logic                  s3_valid;
+  logic  [     TagW-1:0] s3_tag;
+  cell_t                 s3_handle;
+  logic                  s3_poisoned;
+  logic                  s3_stale;
+  logic                  s3_fixed;
+  logic  [    CodeW-1:0] s3_code;
+  desc_t                 s3_desc;
+  logic                  s3_single;
+  logic                  s3_double;
+  logic                  s4_poisoned;
+  logic                  s4_single;
+  logic                  s4_double;
+  logic                  s4_stale;
+  logic                  s4_fixed;
+  logic                  already_poisoned;
+  logic                  already_fixed;
+  logic                  stale_now;
 
   // WRITE-BACK OF CORRECTED DESCRIPTORS
-  logic              fix_load;
-  logic              fix_valid;
-  cell_t             fix_handle;
-  desc_t             fix_desc;
-  logic              fix_issue;
+  logic                  fix_load;
+  logic                  fix_valid;
+  logic                  fix_issue;
+  logic  [ FixDepth-1:0] fix_held;
+  cell_t [ FixDepth-1:0] fix_handles;
+  desc_t [ FixDepth-1:0] fix_descs;
+  logic  [ FixDepth-1:0] fix_matches;
+  logic  [FixIndexW-1:0] fix_slot;
+  logic  [FixIndexW-1:0] free_slot;
+  cell_t                 fix_handle;
+  desc_t                 fix_desc;
   /* verilator lint_off UNUSEDSIGNAL */  // watched by the bound checker
-  logic              fix_dropped;
+  logic                  fix_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ARBITER
-  // The commit write goes first, then a pending write-back, then the reads.
+  // The commit write goes first, then a pending write-back, then the reads. Reads
+  // are also held while a single-bit error is at the response, so no more
+  // corrections can follow it than reads in flight, and the write-back queue
+  // holds them all.
   assign fix_issue = fix_valid && !write_valid;
 
   always_comb begin
     grant_valid = 1'b0;
     grant_tag   = '0;
     read_ready  = '0;
-    if (!write_valid && !fix_valid) begin
+    if (!write_valid && !fix_valid && !(resp_valid && s4_single)) begin
       for (int r = NumRequesters - 1; r >= 0; r--) begin
         if (read_valid[r]) begin
           grant_valid = 1'b1;
@@ -165,7 +176,6 @@ module bnl_bufmgr_desc
     s1_tag <= grant_tag;
     s1_handle <= grant_handle;
     s1_poisoned <= poison_map[grant_handle];
-    s1_fixed <= fix_load && resp_handle == grant_handle;
   end
 
   bnl_ram_sp #(
@@ -202,7 +212,7 @@ module bnl_bufmgr_desc
     s2_handle <= s1_handle;
     s2_poisoned <= s1_poisoned;
     s2_stale <= write_valid && write_handle == s1_handle;
-    s2_fixed <= s1_fixed || (fix_load && resp_handle == s1_handle);
+    s2_fixed <= fix_load && resp_handle == s1_handle;
     s3_tag <= s2_tag;
     s3_handle <= s2_handle;
     s3_poisoned <= s2_poisoned;
@@ -235,7 +245,7 @@ module bnl_bufmgr_desc
   // The flag is looked up again at the response, so that two reads of one bad
   // descriptor in flight together count it once.
   assign already_poisoned = s4_poisoned || poison_map[resp_handle];
-  assign already_fixed = s4_fixed || (fix_valid && fix_handle == resp_handle);
+  assign already_fixed = s4_fixed || (fix_matches != '0);
   assign resp_bad = already_poisoned || s4_double;
   assign corrected = resp_valid && s4_single && !already_poisoned && !already_fixed;
   assign uncorrectable = resp_valid && s4_double && !already_poisoned;
@@ -249,30 +259,55 @@ module bnl_bufmgr_desc
     end
   end
 
-  // WRITE-BACK
+  // WRITE-BACK QUEUE
   // A corrected word is written back unless the commit has rewritten its handle
-  // since the read. One write-back waits at a time, and reads are held while it
-  // does, so no read can fetch the old word after the correction was counted. A
-  // second correction that comes while the first still waits behind a commit
-  // write is counted but not written back.
+  // since the read. Every correction that is counted waits here until it is
+  // written, and a commit write of its handle cancels it.
   assign stale_now = s4_stale || (write_valid && write_handle == resp_handle);
-  assign fix_load = corrected && !stale_now && (!fix_valid || fix_issue);
-  assign fix_dropped = corrected && !stale_now && fix_valid && !fix_issue;
+  assign fix_load  = corrected && !stale_now;
+  assign fix_valid = fix_held != '0;
+  assign fix_full  = fix_held == '1;
+
+  always_comb begin
+    for (int i = 0; i < FixDepth; i++) begin
+      fix_matches[i] = fix_held[i] && fix_handles[i] == resp_handle;
+    end
+  end
+
+  always_comb begin
+    fix_slot  = '0;
+    free_slot = '0;
+    for (int i = FixDepth - 1; i >= 0; i--) begin
+      if (fix_held[i]) fix_slot = FixIndexW'(i);
+      if (!fix_held[i]) free_slot = FixIndexW'(i);
+    end
+  end
+
+  assign fix_handle = fix_handles[fix_slot];
+  assign fix_desc   = fix_descs[fix_slot];
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      fix_valid <= 1'b0;
-    end else if (fix_load) begin
-      fix_valid <= 1'b1;
-    end else if (fix_issue || (write_valid && write_handle == fix_handle)) begin
-      fix_valid <= 1'b0;
+      fix_held <= '0;
+    end else begin
+      for (int i = 0; i < FixDepth; i++) begin
+        if (fix_load && free_slot == FixIndexW'(i)) begin
+          fix_held[i] <= 1'b1;
+        end else if (fix_issue && fix_slot == FixIndexW'(i)) begin
+          fix_held[i] <= 1'b0;
+        end else if (write_valid && write_handle == fix_handles[i]) begin
+          fix_held[i] <= 1'b0;
+        end
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (fix_load) begin
-      fix_handle <= resp_handle;
-      fix_desc   <= resp_desc;
+    for (int i = 0; i < FixDepth; i++) begin
+      if (fix_load && free_slot == FixIndexW'(i)) begin
+        fix_handles[i] <= resp_handle;
+        fix_descs[i]   <= resp_desc;
+      end
     end
   end
 

@@ -16,12 +16,13 @@ module bnl_bufmgr_desc_checker
     input cell_t fix_handle,
     input desc_t fix_desc,
     input logic  fix_issue,
-    input logic  fix_dropped
+    input logic  fix_load,
+    input logic  fix_full
 );
 
   // LAST DESCRIPTOR WRITTEN PER HANDLE
-  desc_t                committed    [NumCells];
-  logic  [NumCells-1:0] written_back;
+  desc_t                committed[NumCells];
+  logic  [NumCells-1:0] counted;
 
   always_ff @(posedge clk) begin
     if (write_valid) committed[write_handle] <= write_desc;
@@ -29,10 +30,10 @@ module bnl_bufmgr_desc_checker
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      written_back <= '0;
+      counted <= '0;
     end else begin
-      if (fix_issue) written_back[fix_handle] <= 1'b1;
-      if (write_valid) written_back[write_handle] <= 1'b0;
+      if (corrected && !stale_now) counted[resp_handle] <= 1'b1;
+      if (write_valid) counted[write_handle] <= 1'b0;
     end
   end
 
@@ -46,19 +47,16 @@ module bnl_bufmgr_desc_checker
   a_fix_after_commit_write :
   assert property (@(posedge clk) disable iff (rst) fix_issue |-> !write_valid);
 
-  a_fix_cancelled_by_commit :
-  assert property (@(posedge clk) disable iff (rst)
-      fix_valid && write_valid && write_handle == fix_handle |=> !fix_valid || fix_handle != $past(
-      write_handle
-  ));
+  a_fix_room :
+  assert property (@(posedge clk) disable iff (rst) fix_load |-> !fix_full);
 
   a_reads_wait_for_fix :
   assert property (@(posedge clk) disable iff (rst) fix_valid |-> !grant_valid);
 
-  // A word written back is clean, so its handle is not counted again until the
-  // commit writes it anew.
+  // A counted correction stays queued until it is written back, so its handle is
+  // not counted again until the commit writes it anew.
   a_corrected_once :
-  assert property (@(posedge clk) disable iff (rst) corrected |-> !written_back[resp_handle]);
+  assert property (@(posedge clk) disable iff (rst) corrected |-> !counted[resp_handle]);
 
   // COVER POINTS
   c_fix_written :
@@ -70,7 +68,7 @@ module bnl_bufmgr_desc_checker
   c_stale_correction :
   cover property (@(posedge clk) disable iff (rst) resp_valid && corrected && stale_now);
 
-  c_fix_dropped :
-  cover property (@(posedge clk) disable iff (rst) fix_dropped);
+  c_fix_second :
+  cover property (@(posedge clk) disable iff (rst) fix_load && fix_valid && !fix_issue);
 
 endmodule
