@@ -2,7 +2,7 @@
 # task is an unbounded proof by induction over two steps on 4 cells (1 KiB),
 # resting on the invariants in the harness, and prove_cover shows a release, a
 # finished sweep and a reclaimed orphan on 4 cells within its depth. The bmc and
-# cover tasks check the same properties on 32 cells (8 KiB) to 12 and 16 cycles.
+# cover tasks check the same properties on 32 cells (8 KiB) to 12 and 17 cycles.
 [tasks]
 prove: small default
 prove_cover: small default
@@ -17,7 +17,7 @@ prove_cover: depth 24
 bmc: mode bmc
 bmc: depth 12
 cover: mode cover
-cover: depth 16
+cover: depth 17
 timeout 600
 
 [engines]

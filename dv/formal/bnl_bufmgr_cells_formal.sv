@@ -414,13 +414,47 @@ module bnl_bufmgr_cells_formal
     for (int p = 0; p < NumPorts; p++) any_owed = any_owed | owed_map[p];
   end
 
+  // The request stage of the owed masks holds each handle as two one-hot halves,
+  // and a staged set names a handle that is neither owed nor being released.
+  localparam int LowW = CellW / 2;
+  localparam int OnehotW = (1 << (CellW - LowW)) + (1 << LowW);
+  localparam logic [1:0] RecoverApply = 2'd2;  // state encoding of bnl_bufmgr_owed
+
+  function automatic logic well_formed(input logic [OnehotW-1:0] handle);
+    logic [(1<<(CellW-LowW))-1:0] high;
+    logic [(1<<LowW)-1:0] low;
+    {high, low} = handle;
+    well_formed = $countones(high) <= 1 && $countones(low) <= 1 && ((high == '0) == (low == '0));
+  endfunction
+
+  logic requests_single;
+
+  always_comb begin
+    requests_single = well_formed(u_owed.set_cell);
+    for (int p = 0; p < NumPorts; p++) begin
+      if (!well_formed(u_owed.reader_clear[p])) requests_single = 1'b0;
+      if (!well_formed(u_owed.flush_clear[p])) requests_single = 1'b0;
+    end
+    if (u_owed.set_none && u_owed.set_ports != '0) requests_single = 1'b0;
+    for (int k = 0; k < EnqDepth + 3; k++) begin
+      if (!well_formed(u_owed.keep_cell[k])) requests_single = 1'b0;
+      if (u_owed.keep_cell[k] != '0 && 2'(u_owed.recover_state) != RecoverApply)
+        requests_single = 1'b0;
+    end
+    if (u_owed.recover_clear != ((2'(u_owed.recover_state) == RecoverApply) ?
+        NumPorts'(1) << u_owed.recover_port : '0))
+      requests_single = 1'b0;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst && !first_cycle) begin
+      l_requests_single : assert (requests_single);
+      l_staged_apart : assert ((u_owed.staged_map & (any_owed | releasing_map)) == '0);
       l_owed_not_releasing : assert ((any_owed & releasing_map) == '0);
       l_pending_releasing : assert ((u_owed.pending_map & ~releasing_map) == '0);
       l_pick_pending : assert (!release_pick || u_owed.pending_map[release_handle]);
       l_pick_room : assert (!release_pick || u_release.u_handles.count < 3'(4));
-      l_live : assert (live_map == (any_owed | releasing_map));
+      l_live : assert (live_map == (any_owed | releasing_map | u_owed.staged_map));
     end
   end
 

@@ -14,7 +14,7 @@ bind bnl_bufmgr bnl_bufmgr_checker u_checker (
     .reclaim_map(u_alloc.reclaim_map),
     .mark_map(mark_map),
     .emptied(u_owed.emptied),
-    .recover_clearing(u_owed.recover_state == u_owed.RECOVER_CLEAR),
+    .recover_clearing(u_owed.recover_clear != '0),
     .recover_keep(u_owed.keep),
     .starve_drop(|no_buffer),
     .poison_drop(resp_valid && resp_bad && resp_tag != 0 && resp_tag != TagAudit),

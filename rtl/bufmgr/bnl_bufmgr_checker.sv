@@ -278,18 +278,20 @@ module bnl_bufmgr_checker
       stage_valid |-> uncommitted_map[stage_handle] && !live_map[stage_handle]
       && (committed_cells & ~uncommitted_map) == '0 && committed_cells[stage_handle]);
 
+  // Sets reach the masks two cycles after the commit stage, through the owed
+  // masks' request stage.
   for (genvar p = 0; p < NumPorts; p++) begin : g_owed
     a_owed_set_at_commit :
     assert property (@(posedge clk) disable iff (rst) (owed_map[p] & ~$past(
         owed_map[p]
     )) == '0 || ($past(
-        stage_valid
+        stage_valid, 2
     ) && $past(
-        stage_owed[p]
+        stage_owed[p], 2
     ) && (owed_map[p] & ~$past(
         owed_map[p]
     )) == (NumCells'(1) << $past(
-        stage_handle
+        stage_handle, 2
     ))));
   end
 
