@@ -36,6 +36,10 @@ module bnl_bufmgr
   localparam int PrefetchCountW = 3;  // up to four prefetched cells
   localparam int GivenUpW = 3;
 
+  // RESET
+  logic                                                                core_rst;
+  logic                                                                held_off;
+
   // CALENDAR
   logic        [        NumPorts-1:0]                                  write_turn;
   logic        [        NumPorts-1:0]                                  read_turn;
@@ -141,6 +145,7 @@ module bnl_bufmgr
   logic        [        NumCells-1:0]                                  releasing_map;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [        NumCells-1:0]                                  live_map;
+  logic        [        NumPorts-1:0]                                  recover_ack;
 
   // AUDIT
   logic                                                                reclaim_valid;
@@ -165,10 +170,20 @@ module bnl_bufmgr
   logic                                                                any_uncorrectable;
   line_addr_t                                                          error_addr;
 
+  // RESET
+  // The registers take the reset from a local copy, one cycle after the port, so
+  // that the port drives only that copy and the gates below. The handshakes are
+  // held off while either is asserted, and the flops that drive the event and
+  // status outputs are cleared by both, so a reset of one cycle still shows
+  // nothing of the old state after it.
+  always_ff @(posedge clk) core_rst <= rst;
+
+  assign held_off = rst || core_rst;
+
   // SLOT CALENDAR AND FRAME BUFFER
   bnl_bufmgr_calendar u_calendar (
       .clk            (clk),
-      .rst            (rst),
+      .rst            (core_rst),
       .write_turn     (write_turn),
       .read_turn      (read_turn),
       .line_write     (line_write),
@@ -197,7 +212,7 @@ module bnl_bufmgr
         .Source(port_e'(p))
     ) u_writer (
         .clk            (clk),
-        .rst            (rst),
+        .rst            (core_rst),
         .word_valid     (word_valid[p]),
         .word_data      (wr.data),
         .word_bytes     (wr.bytes),
@@ -226,7 +241,7 @@ module bnl_bufmgr
     );
   end
 
-  assign wr.room = rst ? '0 : writer_room;
+  assign wr.room = held_off ? '0 : writer_room;
 
   // Only the writer whose turn it is can push a record or drop a frame.
   always_comb begin
@@ -249,7 +264,7 @@ module bnl_bufmgr
   // The cells of a dropped frame go back one cycle later, which keeps the slot
   // decision off the free-list update.
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (core_rst) begin
       dropped_valid <= 1'b0;
     end else begin
       dropped_valid <= drop_valid;
@@ -269,7 +284,7 @@ module bnl_bufmgr
       .Depth(RecordDepth)
   ) u_records (
       .clk      (clk),
-      .rst      (rst),
+      .rst      (core_rst),
       .clear    (1'b0),
       .push     (any_record_push),
       .push_data(pushed_record),
@@ -285,14 +300,14 @@ module bnl_bufmgr
 
   // Every handshake of the unit is held off while it is in reset, because the
   // first reset cycle still shows the state from before it.
-  assign rec.valid = !record_empty && !rst;
+  assign rec.valid = !record_empty && !held_off;
 
   // CELL ALLOCATION
   bnl_bufmgr_alloc #(
       .WordW(WordW)
   ) u_alloc (
       .clk             (clk),
-      .rst             (rst),
+      .rst             (core_rst),
       .head_valid      (head_valid),
       .head_cell       (head_cell),
       .head_pop        (|cell_pop),
@@ -326,7 +341,8 @@ module bnl_bufmgr
       .EnqDepth(EnqDepth)
   ) u_commit (
       .clk          (clk),
-      .rst          (rst),
+      .rst          (core_rst),
+      .held_off     (held_off),
       .commit       (commit),
       .enq          (enq),
       .stage_valid  (stage_valid),
@@ -342,7 +358,7 @@ module bnl_bufmgr
       .NumRequesters(NumRequesters)
   ) u_desc (
       .clk            (clk),
-      .rst            (rst),
+      .rst            (core_rst),
       .write_valid    (stage_valid),
       .write_handle   (stage_handle),
       .write_desc     (stage_desc),
@@ -371,7 +387,7 @@ module bnl_bufmgr
       .SpaceW  (SpaceW)
   ) u_owed (
       .clk                (clk),
-      .rst                (rst),
+      .rst                (core_rst),
       .set_valid          (stage_valid),
       .set_handle         (stage_handle),
       .set_mask           (stage_owed),
@@ -380,7 +396,7 @@ module bnl_bufmgr
       .flush_clear_valid  (flush.clear_valid),
       .flush_clear_handle (flush.clear_handle),
       .recover_req        (flush.recover_req),
-      .recover_ack        (flush.recover_ack),
+      .recover_ack        (recover_ack),
       .reader_hold_valid  (reader_hold_valid),
       .reader_hold_handle (reader_hold_handle),
       .deq_pop            (deq_pop),
@@ -397,12 +413,14 @@ module bnl_bufmgr
       .live_map           (live_map)
   );
 
+  assign flush.recover_ack = held_off ? '0 : recover_ack;
+
   // RELEASE
   bnl_bufmgr_release #(
       .SpaceW(SpaceW)
   ) u_release (
       .clk           (clk),
-      .rst           (rst),
+      .rst           (core_rst),
       .pick_valid    (release_pick),
       .pick_handle   (release_handle),
       .space         (release_space),
@@ -427,7 +445,7 @@ module bnl_bufmgr
       .WordW(WordW)
   ) u_audit (
       .clk            (clk),
-      .rst            (rst),
+      .rst            (core_rst),
       .interval       (cfg.cfg.audit_interval),
       .live_map       (live_map),
       .free_map       (free_map),
@@ -458,7 +476,8 @@ module bnl_bufmgr
 
     bnl_bufmgr_reader u_reader (
         .clk             (clk),
-        .rst             (rst),
+        .rst             (core_rst),
+        .held_off        (held_off),
         .link_up         (link.up[p]),
         .link_good       (link.good[p]),
         .deq_valid       (deq[p].valid),
@@ -500,9 +519,9 @@ module bnl_bufmgr
   // FRAMES GIVEN UP BY THE READERS
   // A link drop can cut two loaded frames and the prefetched one in one cycle,
   // and a reader takes a handle at most every other cycle. One count leaves
-  // per cycle, so no more than four wait and three bits hold them.
+  // per cycle, so no more than four wait and three bits held_off them.
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (core_rst) begin
       given_up_pending <= '0;
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
@@ -532,14 +551,14 @@ module bnl_bufmgr
       .AddW(CorrectedW + 2)
   ) u_corrected (
       .clk  (clk),
-      .rst  (rst),
+      .rst  (core_rst),
       .add  (corrected_sum),
       .pulse(corrected_pulse)
   );
 
   // STATUS
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (held_off) begin
       status.buf_error_valid <= 1'b0;
       status.buf_error_addr  <= '0;
     end else begin
@@ -548,12 +567,12 @@ module bnl_bufmgr
     end
   end
 
-  assign status.free_cells  = free_cells;
-  assign status.alloc_cells = alloc_cells;
+  assign status.free_cells  = core_rst ? cell_count_t'(NumCells) : free_cells;
+  assign status.alloc_cells = core_rst ? '0 : alloc_cells;
 
   // EVENTS
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (held_off) begin
       events.inc <= '0;
       events.irq <= '0;
       inject.consumed <= '0;

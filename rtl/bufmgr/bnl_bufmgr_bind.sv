@@ -1,7 +1,7 @@
 // Binds the buffer manager checker for simulation.
 bind bnl_bufmgr bnl_bufmgr_checker u_checker (
     .clk(clk),
-    .rst(rst),
+    .rst(held_off),
     .free_map(free_map),
     .uncommitted_map(uncommitted_map),
     .picked_now(picked_now),

@@ -6,6 +6,7 @@ module bnl_bufmgr_commit
 ) (
     input  logic                            clk,
     input  logic                            rst,
+    input  logic                            held_off,
            bnl_commit_if.dst                commit,
            bnl_enq_if.src                   enq,
     // COMMIT STAGE
@@ -28,7 +29,7 @@ module bnl_bufmgr_commit
 
   // A commit is taken only when the queue hand-over has room for it and for the
   // one already in the stage.
-  assign commit.ready = !rst && ((enq_count + CountW'(stage_valid)) < CountW'(EnqDepth));
+  assign commit.ready = !held_off && ((enq_count + CountW'(stage_valid)) < CountW'(EnqDepth));
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -73,7 +74,7 @@ module bnl_bufmgr_commit
       .occupied (pending_valid)
   );
 
-  assign enq.valid = !enq_empty && !rst;
+  assign enq.valid = !enq_empty && !held_off;
   assign enq.enq   = enq_head;
 
 endmodule

@@ -4,6 +4,7 @@ module bnl_bufmgr_reader
 (
     input  logic                                               clk,
     input  logic                                               rst,
+    input  logic                                               held_off,
     input  logic                                               link_up,
     input  logic                                               link_good,
     // SCHEDULED HANDLES
@@ -135,7 +136,7 @@ module bnl_bufmgr_reader
   assign resp_shape.last_bytes = BytesW'(length_less_one[2:0]) + 1'b1;
 
   // PREFETCH
-  assign deq_ready = (next_state == NEXT_EMPTY) && !rst;
+  assign deq_ready = (next_state == NEXT_EMPTY) && !held_off;
   assign desc_valid = (next_state == NEXT_REQUEST);
   assign desc_handle = next_handle;
 
@@ -354,7 +355,7 @@ module bnl_bufmgr_reader
     end
   end
 
-  assign out_valid = !out_empty && !rst && ((link_good && !abort_pending) || offer_held);
+  assign out_valid = !out_empty && !held_off && ((link_good && !abort_pending) || offer_held);
   assign out_data = head.data[word_pointer];
   assign out_first = head.first && (word_pointer == '0);
   assign out_last = head.last && (word_pointer == head.last_word);
