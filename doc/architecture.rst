@@ -302,7 +302,10 @@ handle:
 - The owed mask has four bits per handle. It is set at commit for every
   accepting destination before the handle enters any queue, and each port
   clears only its own bit, so two ports finishing together never lose an
-  update.
+  update. Sets and clears are registered first, with each handle split into
+  two one-hot halves, and reach the masks one cycle later in the order they
+  came, so a cell is selected by one AND2. A handle whose set is still in
+  that register counts as live.
 - The poison flag is set when a descriptor is found uncorrectable.
 - The free bitmap feeds a pipelined find-first allocator that keeps a small
   prefetch FIFO full.
@@ -313,6 +316,13 @@ handle:
 
 The allocator's free count includes the up to four cells waiting in its
 prefetch FIFO, and ``FREE_CELLS`` shows that count.
+
+The buffer manager's registers are reset from a local copy of its reset,
+one cycle after the reset input. The input itself drives only that copy, the
+gates that hold the handshakes off and the registers of the event and status
+outputs, so its path to the ready and valid outputs stays short. The
+handshakes are held off until the local copy falls, one cycle longer than
+the reset input.
 
 The descriptor table's one port is shared in a fixed order: the commit write
 first, then the write-back of a corrected descriptor, then the release, then
@@ -328,7 +338,8 @@ commit rewrote while the read was in flight is not written back, and reads of
 the handle already in flight are not counted again.
 
 When an owed mask empties, the release pipeline reads the descriptor and
-frees its cells. The leak audit walks the live handles, marks the handle
+frees its cells. A next-pointer recovery clears the port's bits in the cycle
+after it samples the handles to keep, and acknowledges after the clear. The leak audit walks the live handles, marks the handle
 cell of each and every cell its readable descriptor names, marks every cell
 that is uncommitted at the end of the sweep or was committed during it, and
 then frees every allocated cell left unmarked. Each reclaimed cell gives one

@@ -563,3 +563,38 @@ tests were written from the interface note.
      - ``bufmgr_descriptor_writeback`` (a write-back behind commit writes,
        six corrections at once, a stale correction, two reads of one handle
        and a cancelled write-back), ``bufmgr_descriptor_single``
+   * - DR-43
+     - A recovery, a flush or a reader clears an owed bit while the commit
+       sets another. Each request's handle was decoded to every cell of
+       every mask and carried through the four-port OR to the release flags
+       in the same cycle, so the enqueue FIFO's handles reached the release
+       backlog through fan-outs of 70 to 90. ``make synth`` missed 1,739 ps
+       there by 211 ps (ideal clocks), and ``make pnr`` missed it at WC by
+       50.7 ps.
+     - high
+     - Every set and clear, and the handles a recovery keeps, are registered
+       as two one-hot halves of the handle and reach the masks one cycle
+       later, in order, so a cell is selected by one AND2. Each port still
+       clears only its own bit, and a frame is released once its last bit
+       clears. A committed handle counts as live while its set waits, and
+       the recovery acknowledges after its clear.
+     - The ``bufmgr`` tests, the top-level release and recovery tests,
+       ``bnl_bufmgr_cells.sby`` with invariants for the request register,
+       ``make synth`` (no buffer-manager endpoint among the 20 worst) and
+       ``make pnr`` (see DR-44)
+   * - DR-44
+     - With the owed masks pipelined, the layout of the buffer manager still
+       missed WC setup by 5.6 ps on one path, from the reset input to the
+       writers' room output. The ready and valid gates that hold the
+       handshakes off in reset hung at the far end of the reset buffer tree
+       of every register in the unit, and a path through the unit gets only
+       the 20% of the period that the port budgets leave.
+     - medium
+     - The registers are reset from a registered copy of the reset input.
+       The input drives only that copy, the handshake gates and the
+       registers of the event and status outputs. The handshakes are held
+       off while either is asserted, one cycle longer than before, and the
+       status outputs show their reset values for as long.
+     - ``bufmgr_core_reset``, the ``bufmgr`` tests, ``top_reset_core``,
+       ``top_reset_core_short`` (a reset of one cycle), ``top_reset_core_host``,
+       ``top_seq_core_reset`` and ``make pnr``

@@ -1286,8 +1286,8 @@ cells below, and every RAM macro is a platform fakeram or fakeregfile.
      - Macros
      - Make target
    * - Full size (``rtl/build/default.f``)
-     - 459,293
-     - 108,784
+     - 461,084
+     - 110,011
      - 145
      - ``make synth``
    * - Place and route (``rtl/build/pnr.f``)
@@ -1298,9 +1298,16 @@ cells below, and every RAM macro is a platform fakeram or fakeregfile.
 
 Synthesis also times the core clock with ideal clocks and wires estimated
 by fan-out alone, before any repair. By that count the worst path misses
-1,739 ps by 211 ps on the full-size build (the owed masks of the buffer
-manager) and by 130 ps on the place-and-route build (the ingress time
-stamps).
+1,739 ps by 258 ps on the full-size build (the queue counters of forwarding
+port 2) and by 130 ps on the place-and-route build (the ingress time
+stamps). The buffer manager has no endpoint among the 20 worst of the
+full-size build, all of which miss by more than 133 ps. Before its owed
+masks were pipelined they were the worst path, 211 ps short.
+
+The full-size figures are from a ``make synth`` run of the tree before the
+buffer manager took its registers' reset from a local copy, which changes
+one register and the gates at its ports. The place-and-route figures are
+older and were not measured again.
 
 ``make synth-check`` finds no path from an input pin to an output pin of
 either netlist.
