@@ -1034,11 +1034,15 @@ unit's signals show. The helper invariants of an induction are not.
        next-pointer recoveries, and the rules that tie the owed masks to the
        abstraction above. On 4 cells they are proved without a bound by the
        same induction (``prove``), and ``prove_cover`` reaches a finished
-       sweep at step 14, a release at step 15 and a reclaimed orphan at step
-       21. On 32 cells (8 KiB) they are bounded at 12 cycles (``bmc``),
+       sweep at step 14, a release at step 16 and a reclaimed orphan at step
+       22. On 32 cells (8 KiB) they are bounded at 12 cycles (``bmc``),
        which covers pops, drops, commits, clears and recoveries but not a
-       release (cover step 15), so releases and the audit rest on the 4-cell
-       proofs.
+       release (cover step 16), so releases and the audit rest on the 4-cell
+       proofs. The owed masks apply their requests a cycle late, so the
+       harness also requires each registered request to name at most one
+       handle, a staged set to name a handle that is neither owed nor being
+       released, and the handles kept by a recovery to be registered only in
+       the cycle that clears.
      - 36 s
 
 The wall times are those of one passing ``make formal`` run on the RTL of
@@ -1046,6 +1050,17 @@ this tree, 137 s in all, on an 8-core machine shared with other work (load
 average near 2). The four tasks of the table job run two at a time, and its
 cover task is the longest (71 s, against 28 s for ``prove``, 25 s for
 ``prove_node`` and 43 s for ``prove_proxy``).
+
+The times of ``bnl_bufmgr_cells.sby`` in the table are from before the owed
+masks were pipelined. Since then its tasks were run one at a time with
+``sby`` on a machine with a load average near 65 on 8 cores, not as one
+``make formal`` job. ``prove`` passed by induction after 1,172 s of wall time
+and 145 s of process time, against 35 s before, so the job will likely pass
+the 300 s limit of ``make formal`` only on a quiet machine, and that was not
+shown. ``cover`` passed at depth 17 in 181 s (25 s of process time), and
+``prove_cover`` passed in 190 s (42 s) on the harness before its invariants
+for the recovery's registered handles were added. ``bmc`` was not run
+again.
 
 Both harnesses reduce the descriptor table to the last descriptor written
 per handle with the real read latency, and any answer may come back
@@ -1092,7 +1107,7 @@ Job and task                              Engine            Depth         Run ti
 ``bnl_bufmgr_cells.sby`` ``prove``        ``smtbmc yices``  induction, 2  35 s
 ``bnl_bufmgr_cells.sby`` ``prove_cover``  ``smtbmc yices``  24            5 s
 ``bnl_bufmgr_cells.sby`` ``bmc``          ``abc bmc3``      12            25 s
-``bnl_bufmgr_cells.sby`` ``cover``        ``smtbmc yices``  16            10 s
+``bnl_bufmgr_cells.sby`` ``cover``        ``smtbmc yices``  17            10 s
 ========================================  ================  ============  ========
 
 The times are the wall-clock times sby reported in the ``make formal`` run
@@ -1340,7 +1355,19 @@ Each row below is one run of ``make pnr`` on this tree, with ``NUM_CORES`` at
 Cells are counted after layout without fill, tap and decap cells, and the
 slack columns give the worst slack and the total negative slack in
 picoseconds. Eleven of the twelve units pass. The buffer manager misses WC
-setup by 50.7 ps (total negative slack 101.4 ps).
+setup by 12.4 ps (total negative slack 31.4 ps).
+
+The buffer manager's row is from a later run of the same steps for that
+unit alone, with ``NUM_CORES`` at 3 on a machine with a load average near 65,
+so its wall time is not comparable with the others. Before its owed masks
+were pipelined it missed by 50.7 ps (total 101.4 ps), from the enqueue
+FIFO's handles to the release flags. The pipelined masks left one failing
+path, 5.6 ps short, from the reset input to the writers' room output (82,131
+cells were 83,853 then). With the registers reset from a local copy, that
+path meets and the worst is now the audit interval, from the configuration
+input through the 32-bit compare with the countdown to its register, 12.4 ps
+short. Registering the interval before the compare is the next change, and
+it has not been made or laid out.
 
 =========================  ======  ======  ==============  ==========  ===========  ==========  ===  =========  ======
 Unit                        Cells  Macros  WC setup        WC hold     BC setup     BC hold     DRC  Wall time  Result
@@ -1353,7 +1380,7 @@ Unit                        Cells  Macros  WC setup        WC hold     BC setup 
 ``bnl_editor``             31,709       0  136.3 / 0.0     43.3 / 0.0  230.8 / 0.0  24.0 / 0.0    0  0.9 min    pass
 ``bnl_mgmt``               36,546       2  38.9 / 0.0      43.4 / 0.0  210.1 / 0.0  10.4 / 0.0    0  1.1 min    pass
 drop table, 1,024 entries  49,874       8  90.2 / 0.0      29.5 / 0.0  594.9 / 0.0  18.3 / 0.0    0  1.6 min    pass
-``bnl_bufmgr``, 64 KiB     80,225       9  -50.7 / -101.4  50.8 / 0.0  117.4 / 0.0  6.5 / 0.0     0  2.3 min    fail
+``bnl_bufmgr``, 64 KiB     82,131       9  -12.4 / -31.4   51.3 / 0.0  193.6 / 0.0  2.4 / 0.0     0  38.5 min   fail
 ``bnl_fwd``                79,407       0  166.9 / 0.0     58.0 / 0.0  248.3 / 0.0  26.5 / 0.0    0  1.7 min    pass
 proxy table, 128 entries   85,475       0  63.4 / 0.0      49.1 / 0.0  582.7 / 0.0  17.4 / 0.0    0  2.1 min    pass
 node table, 256 entries    96,755      16  53.7 / 0.0      43.6 / 0.0  576.9 / 0.0  13.3 / 0.0    0  4.8 min    pass
@@ -1410,7 +1437,9 @@ budget of 3 s ended with no answer and failed as well.
 
 Results of ``make eq`` (with ``EQ_PNR_DIR`` set to the folder of the layout
 runs) are listed below, for the layouts that ``make pnr`` made of the RTL of
-this tree. Every unit of ``PNR_UNITS`` had a routed netlist and passed. The
+this tree, except the buffer manager, whose row is for its RTL before the
+owed masks were pipelined and was not run again on its new layout. Every
+unit of ``PNR_UNITS`` had a routed netlist and passed. The
 decision pipeline outside its three tables has no layout, so it has no
 proof. Wall times are on a loaded shared machine with two solver threads.
 Cells are the standard cells of the final netlist, and the hash is the first
@@ -1653,6 +1682,11 @@ Planted faults and tests
 Proofs
 ~~~~~~
 
+- The unbounded cell proof on 4 cells (``bnl_bufmgr_cells.sby``
+  ``prove``) took 145 s of process time after the owed masks were
+  pipelined, against 35 s of wall time before. Run alone on a loaded machine
+  it passed after 1,172 s, and the job has not been run within the 300 s
+  limit of ``make formal``.
 - Cell conservation is proved without a bound only on 4 cells. On 32 cells
   the check is bounded at 12 cycles, short of the first release.
 - The hashed-table proof leaves out ECC errors and indexed writes of a key
@@ -1675,9 +1709,12 @@ Implementation
   units are timed only by synthesis. Each unit's ports take 40% of the
   period on either side, as the pins of ``bnl_top`` do, which has not been
   checked against the units' real neighbours.
-- The buffer manager's layout misses WC setup by 50.7 ps (``make pnr``,
-  Unit layouts), so it fails, and the release check of no negative slack is
-  not met.
+- The buffer manager's layout misses WC setup by 12.4 ps (``make pnr``,
+  Unit layouts), on the path from the audit interval input to the audit's
+  countdown, so it fails, and the release check of no negative slack is not
+  met. Its routed netlist has not been through ``make eq`` since the owed
+  masks were pipelined, so the ``bufmgr`` row of the equivalence results is
+  for the earlier RTL.
 - On both builds the core clock passes synthesis only by the synthesis
   estimate of the layout (``make synth`` and ``make synth-pnr``). Timed with
   ideal clocks and wires by fan-out alone the worst paths miss, so a layout
