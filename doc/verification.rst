@@ -1437,9 +1437,10 @@ budget of 3 s ended with no answer and failed as well.
 
 Results of ``make eq`` (with ``EQ_PNR_DIR`` set to the folder of the layout
 runs) are listed below, for the layouts that ``make pnr`` made of the RTL of
-this tree, except the buffer manager, whose row is for its RTL before the
-owed masks were pipelined and was not run again on its new layout. Every
-unit of ``PNR_UNITS`` had a routed netlist and passed. The
+this tree. The buffer manager's row is from a later run of ``make eq`` with
+``EQ_UNITS`` set to that unit alone, on the layout in its row of Unit
+layouts, on a machine with a load average near 65. Every unit of
+``PNR_UNITS`` had a routed netlist and passed. The
 decision pipeline outside its three tables has no layout, so it has no
 proof. Wall times are on a loaded shared machine with two solver threads.
 Cells are the standard cells of the final netlist, and the hash is the first
@@ -1522,10 +1523,10 @@ repository.
      - on
    * - ``bufmgr``
      - ``bnl_bufmgr``
-     - 80,225, 9
-     - ``cc55207403b6``
+     - 82,131, 9
+     - ``8f6486cf8c83``
      - pass
-     - 13 s
+     - 57 s
      - on
    * - ``fwd``
      - ``bnl_fwd``
@@ -1712,9 +1713,7 @@ Implementation
 - The buffer manager's layout misses WC setup by 12.4 ps (``make pnr``,
   Unit layouts), on the path from the audit interval input to the audit's
   countdown, so it fails, and the release check of no negative slack is not
-  met. Its routed netlist has not been through ``make eq`` since the owed
-  masks were pipelined, so the ``bufmgr`` row of the equivalence results is
-  for the earlier RTL.
+  met.
 - On both builds the core clock passes synthesis only by the synthesis
   estimate of the layout (``make synth`` and ``make synth-pnr``). Timed with
   ideal clocks and wires by fan-out alone the worst paths miss, so a layout
