@@ -302,7 +302,10 @@ handle:
 - The owed mask has four bits per handle. It is set at commit for every
   accepting destination before the handle enters any queue, and each port
   clears only its own bit, so two ports finishing together never lose an
-  update.
+  update. Sets and clears are registered first, with each handle split into
+  two one-hot halves, and reach the masks one cycle later in the order they
+  came, so a cell is selected by one AND2. A handle whose set is still in
+  that register counts as live.
 - The poison flag is set when a descriptor is found uncorrectable.
 - The free bitmap feeds a pipelined find-first allocator that keeps a small
   prefetch FIFO full.
@@ -314,19 +317,29 @@ handle:
 The allocator's free count includes the up to four cells waiting in its
 prefetch FIFO, and ``FREE_CELLS`` shows that count.
 
+The buffer manager's registers are reset from a local copy of its reset,
+one cycle after the reset input. The input itself drives only that copy, the
+gates that hold the handshakes off and the registers of the event and status
+outputs, so its path to the ready and valid outputs stays short. The
+handshakes are held off until the local copy falls, one cycle longer than
+the reset input.
+
 The descriptor table's one port is shared in a fixed order: the commit write
 first, then the write-back of a corrected descriptor, then the release, then
 the readers (port 0 first), and the audit last.
 
 A descriptor read with one flipped bit is corrected, counted and written back.
-One write-back waits at a time, and reads are held while it waits, so no read
-fetches the old word after the count. A commit write to the same handle
-cancels the write-back, a read whose handle the commit rewrote while the read
-was in flight is not written back, and reads of the handle already in flight
-are not counted again.
+Corrections wait in a queue of four entries until the port is free of commit
+writes. No read is granted while a write-back waits or while a single-bit
+error is at the response, so no read fetches an old word after its count, and
+no more corrections can arrive than the four reads in flight. A commit write
+to the same handle cancels a waiting write-back, a read whose handle the
+commit rewrote while the read was in flight is not written back, and reads of
+the handle already in flight are not counted again.
 
 When an owed mask empties, the release pipeline reads the descriptor and
-frees its cells. The leak audit walks the live handles, marks the handle
+frees its cells. A next-pointer recovery clears the port's bits in the cycle
+after it samples the handles to keep, and acknowledges after the clear. The leak audit walks the live handles, marks the handle
 cell of each and every cell its readable descriptor names, marks every cell
 that is uncommitted at the end of the sweep or was committed during it, and
 then frees every allocated cell left unmarked. Each reclaimed cell gives one

@@ -188,6 +188,16 @@ testbenches of their own. Their tests are listed in ``dv/tables``,
        with slow readers and the audit sweeping back to back, so each
        descriptor is read many times. The corrected count must equal the
        number of errors, because each corrected descriptor is written back.
+   * - ``bufmgr_descriptor_writeback``
+     - The descriptor table alone (``bnl_bufmgr_desc_tb``). Directed cases
+       line corrected reads up with commit writes: a write-back held behind
+       them, six corrections at once that fill the write-back queue, a
+       commit write of the handle while its read is in flight, two reads of
+       one handle, and a waiting write-back cancelled by a commit write.
+       Each case must count every flipped bit once, and a second read of
+       every handle must find it clean. A random phase of 20,000 cycles
+       follows, after which two reads of every handle must leave the second
+       read with nothing to correct.
    * - ``bufmgr_audit_light``, ``bufmgr_audit_heavy``
      - The leak audit under light load, and running back to back under heavy
        load with link drops, recoveries and descriptor errors.
@@ -1024,11 +1034,15 @@ unit's signals show. The helper invariants of an induction are not.
        next-pointer recoveries, and the rules that tie the owed masks to the
        abstraction above. On 4 cells they are proved without a bound by the
        same induction (``prove``), and ``prove_cover`` reaches a finished
-       sweep at step 14, a release at step 15 and a reclaimed orphan at step
-       21. On 32 cells (8 KiB) they are bounded at 12 cycles (``bmc``),
+       sweep at step 14, a release at step 16 and a reclaimed orphan at step
+       22. On 32 cells (8 KiB) they are bounded at 12 cycles (``bmc``),
        which covers pops, drops, commits, clears and recoveries but not a
-       release (cover step 15), so releases and the audit rest on the 4-cell
-       proofs.
+       release (cover step 16), so releases and the audit rest on the 4-cell
+       proofs. The owed masks apply their requests a cycle late, so the
+       harness also requires each registered request to name at most one
+       handle, a staged set to name a handle that is neither owed nor being
+       released, and the handles kept by a recovery to be registered only in
+       the cycle that clears.
      - 36 s
 
 The wall times are those of one passing ``make formal`` run on the RTL of
@@ -1036,6 +1050,17 @@ this tree, 137 s in all, on an 8-core machine shared with other work (load
 average near 2). The four tasks of the table job run two at a time, and its
 cover task is the longest (71 s, against 28 s for ``prove``, 25 s for
 ``prove_node`` and 43 s for ``prove_proxy``).
+
+The times of ``bnl_bufmgr_cells.sby`` in the table are from before the owed
+masks were pipelined. Since then its tasks were run one at a time with
+``sby`` on a machine with a load average near 65 on 8 cores, not as one
+``make formal`` job. ``prove`` passed by induction after 1,172 s of wall time
+and 145 s of process time, against 35 s before, so the job will likely pass
+the 300 s limit of ``make formal`` only on a quiet machine, and that was not
+shown. ``cover`` passed at depth 17 in 181 s (25 s of process time), and
+``prove_cover`` passed in 190 s (42 s) on the harness before its invariants
+for the recovery's registered handles were added. ``bmc`` was not run
+again.
 
 Both harnesses reduce the descriptor table to the last descriptor written
 per handle with the real read latency, and any answer may come back
@@ -1082,7 +1107,7 @@ Job and task                              Engine            Depth         Run ti
 ``bnl_bufmgr_cells.sby`` ``prove``        ``smtbmc yices``  induction, 2  35 s
 ``bnl_bufmgr_cells.sby`` ``prove_cover``  ``smtbmc yices``  24            5 s
 ``bnl_bufmgr_cells.sby`` ``bmc``          ``abc bmc3``      12            25 s
-``bnl_bufmgr_cells.sby`` ``cover``        ``smtbmc yices``  16            10 s
+``bnl_bufmgr_cells.sby`` ``cover``        ``smtbmc yices``  17            10 s
 ========================================  ================  ============  ========
 
 The times are the wall-clock times sby reported in the ``make formal`` run
@@ -1276,8 +1301,8 @@ cells below, and every RAM macro is a platform fakeram or fakeregfile.
      - Macros
      - Make target
    * - Full size (``rtl/build/default.f``)
-     - 459,293
-     - 108,784
+     - 461,084
+     - 110,011
      - 145
      - ``make synth``
    * - Place and route (``rtl/build/pnr.f``)
@@ -1288,9 +1313,16 @@ cells below, and every RAM macro is a platform fakeram or fakeregfile.
 
 Synthesis also times the core clock with ideal clocks and wires estimated
 by fan-out alone, before any repair. By that count the worst path misses
-1,739 ps by 211 ps on the full-size build (the owed masks of the buffer
-manager) and by 130 ps on the place-and-route build (the ingress time
-stamps).
+1,739 ps by 258 ps on the full-size build (the queue counters of forwarding
+port 2) and by 130 ps on the place-and-route build (the ingress time
+stamps). The buffer manager has no endpoint among the 20 worst of the
+full-size build, all of which miss by more than 133 ps. Before its owed
+masks were pipelined they were the worst path, 211 ps short.
+
+The full-size figures are from a ``make synth`` run of the tree before the
+buffer manager took its registers' reset from a local copy, which changes
+one register and the gates at its ports. The place-and-route figures are
+older and were not measured again.
 
 ``make synth-check`` finds no path from an input pin to an output pin of
 either netlist.
@@ -1323,7 +1355,19 @@ Each row below is one run of ``make pnr`` on this tree, with ``NUM_CORES`` at
 Cells are counted after layout without fill, tap and decap cells, and the
 slack columns give the worst slack and the total negative slack in
 picoseconds. Eleven of the twelve units pass. The buffer manager misses WC
-setup by 50.7 ps (total negative slack 101.4 ps).
+setup by 12.4 ps (total negative slack 31.4 ps).
+
+The buffer manager's row is from a later run of the same steps for that
+unit alone, with ``NUM_CORES`` at 3 on a machine with a load average near 65,
+so its wall time is not comparable with the others. Before its owed masks
+were pipelined it missed by 50.7 ps (total 101.4 ps), from the enqueue
+FIFO's handles to the release flags. The pipelined masks left one failing
+path, 5.6 ps short, from the reset input to the writers' room output (82,131
+cells were 83,853 then). With the registers reset from a local copy, that
+path meets and the worst is now the audit interval, from the configuration
+input through the 32-bit compare with the countdown to its register, 12.4 ps
+short. Registering the interval before the compare is the next change, and
+it has not been made or laid out.
 
 =========================  ======  ======  ==============  ==========  ===========  ==========  ===  =========  ======
 Unit                        Cells  Macros  WC setup        WC hold     BC setup     BC hold     DRC  Wall time  Result
@@ -1336,7 +1380,7 @@ Unit                        Cells  Macros  WC setup        WC hold     BC setup 
 ``bnl_editor``             31,709       0  136.3 / 0.0     43.3 / 0.0  230.8 / 0.0  24.0 / 0.0    0  0.9 min    pass
 ``bnl_mgmt``               36,546       2  38.9 / 0.0      43.4 / 0.0  210.1 / 0.0  10.4 / 0.0    0  1.1 min    pass
 drop table, 1,024 entries  49,874       8  90.2 / 0.0      29.5 / 0.0  594.9 / 0.0  18.3 / 0.0    0  1.6 min    pass
-``bnl_bufmgr``, 64 KiB     80,225       9  -50.7 / -101.4  50.8 / 0.0  117.4 / 0.0  6.5 / 0.0     0  2.3 min    fail
+``bnl_bufmgr``, 64 KiB     82,131       9  -12.4 / -31.4   51.3 / 0.0  193.6 / 0.0  2.4 / 0.0     0  38.5 min   fail
 ``bnl_fwd``                79,407       0  166.9 / 0.0     58.0 / 0.0  248.3 / 0.0  26.5 / 0.0    0  1.7 min    pass
 proxy table, 128 entries   85,475       0  63.4 / 0.0      49.1 / 0.0  582.7 / 0.0  17.4 / 0.0    0  2.1 min    pass
 node table, 256 entries    96,755      16  53.7 / 0.0      43.6 / 0.0  576.9 / 0.0  13.3 / 0.0    0  4.8 min    pass
@@ -1393,7 +1437,10 @@ budget of 3 s ended with no answer and failed as well.
 
 Results of ``make eq`` (with ``EQ_PNR_DIR`` set to the folder of the layout
 runs) are listed below, for the layouts that ``make pnr`` made of the RTL of
-this tree. Every unit of ``PNR_UNITS`` had a routed netlist and passed. The
+this tree. The buffer manager's row is from a later run of ``make eq`` with
+``EQ_UNITS`` set to that unit alone, on the layout in its row of Unit
+layouts, on a machine with a load average near 65. Every unit of
+``PNR_UNITS`` had a routed netlist and passed. The
 decision pipeline outside its three tables has no layout, so it has no
 proof. Wall times are on a loaded shared machine with two solver threads.
 Cells are the standard cells of the final netlist, and the hash is the first
@@ -1476,10 +1523,10 @@ repository.
      - on
    * - ``bufmgr``
      - ``bnl_bufmgr``
-     - 80,225, 9
-     - ``cc55207403b6``
+     - 82,131, 9
+     - ``8f6486cf8c83``
      - pass
-     - 13 s
+     - 57 s
      - on
    * - ``fwd``
      - ``bnl_fwd``
@@ -1573,10 +1620,6 @@ Discard rules and throughput
   ingress FIFO can never overflow under that load.
 - Supervision frames that the host sends take the highest class, like those
   the box builds, because the admission request cannot tell them apart.
-- The descriptor table holds one write-back at a time. A second descriptor
-  corrected while the first write-back still waits behind a commit write is
-  counted but not written back, so its next read corrects and counts it
-  again. No test has met this case.
 
 Planted faults and tests
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1627,11 +1670,6 @@ Planted faults and tests
 - The refusal range of ``top_oversubscribed`` rests on allowances of the
   model (two frames while the queue forms, four past the queues, two per
   higher class) that the interface note does not state.
-- Three cover points of the descriptor table's checker are missed
-  (``c_fix_dropped``, ``c_fix_waits``, ``c_stale_correction``). No test
-  lines a corrected descriptor read up with a commit write or a second
-  correction. They are listed in ``dv/coverage_known_misses.txt``, which
-  ``make coverage`` reports without failing.
 - ``top_skew_full`` ran past the 900 s wall-clock limit of ``make test`` in
   a run of three tests at a time with a load average near 40 on 8 cores, so
   it failed there. Run again with a limit of 3,600 s it passed in 1,001 s
@@ -1645,6 +1683,11 @@ Planted faults and tests
 Proofs
 ~~~~~~
 
+- The unbounded cell proof on 4 cells (``bnl_bufmgr_cells.sby``
+  ``prove``) took 145 s of process time after the owed masks were
+  pipelined, against 35 s of wall time before. Run alone on a loaded machine
+  it passed after 1,172 s, and the job has not been run within the 300 s
+  limit of ``make formal``.
 - Cell conservation is proved without a bound only on 4 cells. On 32 cells
   the check is bounded at 12 cycles, short of the first release.
 - The hashed-table proof leaves out ECC errors and indexed writes of a key
@@ -1667,9 +1710,10 @@ Implementation
   units are timed only by synthesis. Each unit's ports take 40% of the
   period on either side, as the pins of ``bnl_top`` do, which has not been
   checked against the units' real neighbours.
-- The buffer manager's layout misses WC setup by 50.7 ps (``make pnr``,
-  Unit layouts), so it fails, and the release check of no negative slack is
-  not met.
+- The buffer manager's layout misses WC setup by 12.4 ps (``make pnr``,
+  Unit layouts), on the path from the audit interval input to the audit's
+  countdown, so it fails, and the release check of no negative slack is not
+  met.
 - On both builds the core clock passes synthesis only by the synthesis
   estimate of the layout (``make synth`` and ``make synth-pnr``). Timed with
   ideal clocks and wires by fan-out alone the worst paths miss, so a layout

@@ -1,7 +1,7 @@
 // Binds the buffer manager checker for simulation.
 bind bnl_bufmgr bnl_bufmgr_checker u_checker (
     .clk(clk),
-    .rst(rst),
+    .rst(held_off),
     .free_map(free_map),
     .uncommitted_map(uncommitted_map),
     .picked_now(picked_now),
@@ -14,7 +14,7 @@ bind bnl_bufmgr bnl_bufmgr_checker u_checker (
     .reclaim_map(u_alloc.reclaim_map),
     .mark_map(mark_map),
     .emptied(u_owed.emptied),
-    .recover_clearing(u_owed.recover_state == u_owed.RECOVER_CLEAR),
+    .recover_clearing(u_owed.recover_clear != '0),
     .recover_keep(u_owed.keep),
     .starve_drop(|no_buffer),
     .poison_drop(resp_valid && resp_bad && resp_tag != 0 && resp_tag != TagAudit),
@@ -100,7 +100,8 @@ bind bnl_bufmgr_desc bnl_bufmgr_desc_checker u_desc_checker (
     .fix_handle  (fix_handle),
     .fix_desc    (fix_desc),
     .fix_issue   (fix_issue),
-    .fix_dropped (fix_dropped)
+    .fix_load    (fix_load),
+    .fix_full    (fix_full)
 );
 
 bind bnl_bufmgr_fifo bnl_bufmgr_fifo_checker #(
