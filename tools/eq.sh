@@ -9,6 +9,8 @@ root=$(readlink -f "$PWD")
 wall=${EQ_WALL_SECONDS:-2400}
 threads=${EQ_THREADS:-2}
 reset_cycles=${EQ_RESET_CYCLES:-0}
+mode=${EQ_MODE:-replace}
+build=${EQ_BUILD:-pnr}
 libs=$FLOW_HOME/platforms/asap7/lib/NLDM
 cells="$libs/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz $libs/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
   $libs/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz $libs/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
@@ -18,8 +20,9 @@ for macro in fakeram7_64x256 fakeram7_128x64 fakeram7_256x256 fakeram7_256x32 fa
   fakeregfile_128x64; do
   macros="$macros $libs/$macro.lib"
 done
-summary=$root/build/eq/summary.txt
-mkdir -p "$root/build/eq"
+out_dir=$root/${EQ_OUT:-build/eq}
+summary=$out_dir/summary.txt
+mkdir -p "$out_dir"
 status=0
 
 quoted_list() {
@@ -31,7 +34,7 @@ quoted_list() {
 for unit in "$@"; do
   IFS=: read -r name module parameters <<< "$unit"
   rtl_module=${module%%__*}
-  work=$root/build/eq/$name${parameters:+_${parameters//[=,]/_}}
+  work=$out_dir/$name${parameters:+_${parameters//[=,]/_}}
   netlist=$pnr/$name/results/asap7/$name/base/6_final.v
   rm -rf "$work"
   mkdir -p "$work/in"
@@ -54,7 +57,7 @@ for unit in "$@"; do
   for lib in $macros; do
     macro_args+=(--lib "$lib")
   done
-  if ! gatesyn ref --top "$rtl_module" "${parameter_args[@]}" -D BNL_MACRO_RAMS -f rtl/build/pnr.f \
+  if ! gatesyn ref --top "$rtl_module" "${parameter_args[@]}" -D BNL_MACRO_RAMS -f "rtl/build/$build.f" \
     rtl/common/bnl_ram_sp_macro.sv rtl/common/bnl_ram_1r1w_macro.sv "${macro_args[@]}" \
     --findings "$work/findings.txt" -o "$work/in/ref.v" > "$work/ref.log" 2>&1; then
     echo "$unit FAIL reference not written, see $work/ref.log" | tee -a "$summary"
@@ -84,14 +87,16 @@ for unit in "$@"; do
     echo "verilog_design2_top: '$module'"
     echo "liberty_files: $(quoted_list $cells $macros)"
     # Mode replace: every power-up of the netlist must act as some power-up of the RTL,
-    # and resets are free inputs like any other. Mode reset reports differences at data
-    # registers that no reset sets and that synthesis tied to a constant.
-    echo "mode: replace"
+    # and resets are free inputs like any other. Mode reset starts both from the resets,
+    # and reports differences at data registers that no reset sets and that synthesis
+    # tied to a constant or merged, so its first difference is written as waves.
+    echo "mode: $mode"
     if [ "$reset_cycles" -gt 0 ] && [ -n "$reset_map" ]; then
       echo "reset: {$reset_map}"
       echo "reset_cycles: $reset_cycles"
       echo "settle_on: each_clock"
     fi
+    [ "$mode" = reset ] && echo "trace_vcd: difference.vcd"
     echo "golden_x: free"
     echo "coarse_cells: true"
     echo "clock: $(quoted_list "${clocks[@]}")"
@@ -117,6 +122,6 @@ for unit in "$@"; do
     [ $exit_code -eq 124 ] && verdict="time-out after $seconds s"
   fi
   stamp="netlist $(sha256sum < "$work/in/net.v" | cut -c1-12) of $(date -u -r "$netlist" +%H:%M)"
-  echo "$unit $result exit $exit_code ${seconds} s, $stamp: ${verdict:-no verdict line}" | tee -a "$summary"
+  echo "$unit $result mode $mode exit $exit_code ${seconds} s, $stamp: ${verdict:-no verdict line}" | tee -a "$summary"
 done
 exit $status
