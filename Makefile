@@ -7,7 +7,7 @@ BUILDS := default pnr min max
 include tools/tools.mk
 
 .PHONY: ci lint lint-docs test test-long elab model formal formal-ci coverage mutants mutants-ci synth synth-pnr \
-  synth-check pnr eq gate gate-pnr clean
+  synth-check pnr eq eq-reset gate gate-pnr clean
 
 ci: lint test elab coverage formal mutants-ci
 
@@ -113,34 +113,56 @@ synth-check:
 # Units of the place-and-route build, each laid out alone, smallest first.
 # PNR_UNITS may name a subset, as NAME:MODULE of the hierarchical netlist. The
 # module names with a suffix are the variants that synthesis writes of a
-# module with more than one set of parameters. The decision pipeline holds the
-# three hashed tables, so it has no run of its own until they are laid out as
-# blocks.
+# module with more than one set of parameters. The decision pipeline is laid
+# out flat with its three hashed tables. The forwarding unit and the proxy
+# table are laid out at full size (PNR_FULL_UNITS), where their arrays map
+# onto RAM macros and they have fewer cells than at the reduced sizes.
 PNR_KEPT_MODULES := bnl_port bnl_tsu bnl_ingress bnl_bufmgr bnl_decide bnl_hash_table bnl_fwd \
   bnl_editor bnl_sup bnl_mgmt
 PNR_UNITS ?= tsu:bnl_tsu sup:bnl_sup ingress:bnl_ingress port_lan:bnl_port__30a1cd59 \
   port_interlink:bnl_port__2878cced editor:bnl_editor mgmt:bnl_mgmt \
-  drop_table:bnl_hash_table__52827def bufmgr:bnl_bufmgr fwd:bnl_fwd \
-  proxy_table:bnl_hash_table__723f9295 node_table:bnl_hash_table__c4333616
+  drop_table:bnl_hash_table__52827def bufmgr:bnl_bufmgr node_table:bnl_hash_table__c4333616 \
+  decide:bnl_decide
+PNR_FULL_UNITS ?= fwd_full:bnl_fwd proxy_table_full:bnl_hash_table__d673cd87
 pnr:
 	$(SYNTH_SCRIPT) pnr build/synth/units $(PNR_KEPT_MODULES)
-	$(PNR_SCRIPT) build/synth/units/bnl_top.v $(PNR_UNITS)
+	$(SYNTH_SCRIPT) default build/synth/units_full $(PNR_KEPT_MODULES)
+	status=0; \
+	$(PNR_SCRIPT) build/synth/units/bnl_top.v $(PNR_UNITS) || status=1; \
+	$(PNR_SCRIPT) build/synth/units_full/bnl_top.v $(PNR_FULL_UNITS) || status=1; \
+	exit $$status
 
-# Each routed unit of make pnr against its RTL at the place-and-route sizes, as
+# Each routed unit of make pnr against its RTL, as
 # NAME:MODULE[:PARAMETER=VALUE,..]. Both LAN ports share one netlist, which is
 # checked at the parameters of each. The hashed tables take the sizes that the
-# decision pipeline gives them in this build.
+# decision pipeline gives them in their build, and the units of PNR_FULL_UNITS
+# are checked against the full-size build.
 EQ_PNR_DIR ?= build/pnr
 EQ_UNITS ?= tsu:bnl_tsu sup:bnl_sup ingress:bnl_ingress \
   port_lan:bnl_port__30a1cd59:PortIndex=0 port_lan:bnl_port__30a1cd59:PortIndex=1 \
   port_interlink:bnl_port__2878cced:PortIndex=2 editor:bnl_editor mgmt:bnl_mgmt \
   drop_table:bnl_hash_table__52827def:Entries=1024,KeyW=72,PayloadW=1,WriteDelay=13 \
-  bufmgr:bnl_bufmgr fwd:bnl_fwd \
-  proxy_table:bnl_hash_table__723f9295:Entries=128,KeyW=48,PayloadW=16,WriteDelay=9 \
-  node_table:bnl_hash_table__c4333616:Entries=256,KeyW=48,PayloadW=133,WriteDelay=11
+  bufmgr:bnl_bufmgr \
+  node_table:bnl_hash_table__c4333616:Entries=256,KeyW=48,PayloadW=133,WriteDelay=11 \
+  decide:bnl_decide
+EQ_FULL_UNITS ?= fwd_full:bnl_fwd \
+  proxy_table_full:bnl_hash_table__d673cd87:Entries=512,KeyW=48,PayloadW=16,WriteDelay=9
 eq:
 	rm -f build/eq/summary.txt
-	$(EQ_SCRIPT) $(EQ_PNR_DIR) $(EQ_UNITS)
+	status=0; \
+	$(EQ_SCRIPT) $(EQ_PNR_DIR) $(EQ_UNITS) || status=1; \
+	EQ_BUILD=default $(EQ_SCRIPT) $(EQ_PNR_DIR) $(EQ_FULL_UNITS) || status=1; \
+	exit $$status
+
+# The routed units from their resets rather than from power-up, with the first
+# difference written as waves in build/eq_reset/NAME. The differences found so
+# far are at data registers with no reset, so the target fails (Known issues).
+EQ_RESET_UNITS ?= ingress:bnl_ingress editor:bnl_editor
+EQ_RESET_WALL_SECONDS ?= 900
+eq-reset:
+	rm -f build/eq_reset/summary.txt
+	EQ_MODE=reset EQ_RESET_CYCLES=2 EQ_OUT=build/eq_reset EQ_WALL_SECONDS=$(EQ_RESET_WALL_SECONDS) \
+	  $(EQ_SCRIPT) $(EQ_PNR_DIR) $(EQ_RESET_UNITS)
 
 # NETLIST SIMULATION (outside CI, after the synthesis target of the same build)
 # The main path both ways and the power-up check from unknown state.

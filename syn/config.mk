@@ -34,5 +34,6 @@ export CORE_MARGIN = 2
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Hooks
+export POST_MACRO_PLACE_TCL = $(BNL_SYN)macro_orient.tcl
 export PRE_CTS_TCL = $(BNL_SYN)time_resets.tcl
 export POST_FINAL_REPORT_TCL = $(BNL_SYN)signoff_report.tcl
