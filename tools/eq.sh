@@ -46,7 +46,11 @@ for unit in "$@"; do
   fi
 
   # Routed netlist without physical-only cells
-  perl -0pe 's/^\s*(TAPCELL|FILLER|DECAP)\w*\s+\S+\s*\([^;]*\);\n//mg' "$netlist" > "$work/in/net.v"
+  # One pattern over the whole file took minutes on the decision pipeline, so this
+  # goes line by line.
+  awk '/^[ \t]*(TAPCELL|FILLER|DECAP)[A-Za-z0-9_]*[ \t]/ { skip = 1 }
+    !skip { print }
+    skip && /\);/ { skip = 0 }' "$netlist" > "$work/in/net.v"
 
   # RTL reference at the place-and-route sizes, the RAM macros as boxes
   parameter_args=()
