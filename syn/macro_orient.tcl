@@ -1,7 +1,7 @@
-# The RAM macros keep their pins on the M4 tracks only in R0 and MY. Mirrored
-# about the x axis, their power straps fall half a track off the grid and the
-# router cannot clear the spacing to them, so every macro is turned back to an
-# upright orientation and its lower edge is put on the M4 pitch.
+# The RAM macros' M4 pins sit on the track grid, and in R0 and MY so do their
+# M4 power straps. Mirrored about the x axis, the straps land half a track off
+# that grid, so every macro is turned back upright and its lower edge is put on
+# the M4 pitch.
 set block [ord::get_db_block]
 set pitch [expr {round(0.048 * [$block getDbUnitsPerMicron])}]
 set upright {R0 R0 MX R0 R180 MY MY MY}
