@@ -1421,12 +1421,34 @@ the claim:
   power-up, was tried on the time-stamp, supervision, ingress, editor and
   management units and on both port netlists. It passes on the time-stamp unit
   and reports a difference on the others, and on the drop table it did not
-  finish in 15 minutes. In the supervision unit's witness, the outputs differ
-  only in the first cycle, before the reset has acted, at bits of a data
-  register with no reset (``u_tx.out_word``) that synthesis replaced by a
-  constant. The witnesses of the other units were not traced. The power-up
-  proof passes on the same netlists, and it covers every run that begins with
-  a reset.
+  finish in 15 minutes. The power-up proof passes on the same netlists, and it
+  covers every run that begins with a reset. The differences traced so far
+  are all at data registers that need no reset:
+
+  - Supervision unit: the outputs differ only in the first cycle, before the
+    reset has acted, at bits of a data register with no reset
+    (``u_tx.out_word``) that synthesis replaced by a constant.
+  - Ingress unit (``make eq-reset``): ``wr.parse[100]``, bit 4 of
+    ``corr_offset``, differs in the first cycle after the reset while
+    ``wr.valid`` is low. The parser's ``wr_parse`` has no reset and is loaded
+    only at the end of a frame. Every header is shorter than 24 bytes, so
+    this bit of the header length plus 8 is always 1, and synthesis tied the
+    register bit to 1. The RTL's bit holds any value until the first frame
+    ends. The line writers read ``wr.parse`` only on a valid last word.
+  - Editor unit (``make eq-reset``): ``host_tx.word[11]``, bit 8 of
+    ``ref_cycle``, differs in the first cycle after the reset while
+    ``host_tx.valid`` is low. The word comes from the host context's output
+    FIFO, whose entries have no reset. The host context's time inputs are
+    tied to zero, so synthesis removed the ``ref_cycle`` bits of those
+    entries, while the RTL's entries hold any value until their first write.
+    The host stream reads the word only while ``host_tx.valid`` is high.
+
+  The proof stops at its first difference, so a later difference in the
+  ingress and editor units is not ruled out by these traces. A further run
+  that took the data outputs off both designs and compared only the valid,
+  ready, event and interrupt outputs from reset ended with no answer after
+  900 s on both units. The differences of the management and port units
+  were not traced.
 
 To show that the check can fail, a copy of the routed ``tsu`` netlist with one
 AND2 cell (``_2333_``) changed to an OR2 was run through the same script. It
@@ -1719,9 +1741,11 @@ Implementation
   ideal clocks and wires by fan-out alone the worst paths miss, so a layout
   of the whole block may still miss 1,739 ps.
 - The routed equivalence proofs start from power-up. A proof from the
-  units' resets reports differences on most units. For the
-  supervision unit they come from a data register with no reset that
-  synthesis tied to a constant, and for the others they have not been traced.
+  units' resets reports differences on most units, so ``make eq-reset``
+  fails. The first difference of the supervision, ingress and editor units
+  is at a data register with no reset that synthesis tied to a constant or
+  removed, which needs no reset. Later differences in those units, and the
+  differences of the management and port units, have not been traced.
 
 Release
 ~~~~~~~
