@@ -114,16 +114,17 @@ synth-check:
 # PNR_UNITS may name a subset, as NAME:MODULE of the hierarchical netlist. The
 # module names with a suffix are the variants that synthesis writes of a
 # module with more than one set of parameters. The decision pipeline is laid
-# out flat with its three hashed tables. The forwarding unit and the proxy
-# table are laid out at full size (PNR_FULL_UNITS), where their arrays map
-# onto RAM macros and they have fewer cells than at the reduced sizes.
+# out flat with its three hashed tables. The proxy table is laid out at full
+# size (PNR_FULL_UNITS), where its array maps onto RAM macros and it has fewer
+# cells than at the reduced size. The forwarding unit is too, but its full-size
+# run did not route clean in three attempts, so it stays at the reduced size.
 PNR_KEPT_MODULES := bnl_port bnl_tsu bnl_ingress bnl_bufmgr bnl_decide bnl_hash_table bnl_fwd \
   bnl_editor bnl_sup bnl_mgmt
 PNR_UNITS ?= tsu:bnl_tsu sup:bnl_sup ingress:bnl_ingress port_lan:bnl_port__30a1cd59 \
   port_interlink:bnl_port__2878cced editor:bnl_editor mgmt:bnl_mgmt \
-  drop_table:bnl_hash_table__52827def bufmgr:bnl_bufmgr node_table:bnl_hash_table__c4333616 \
-  decide:bnl_decide
-PNR_FULL_UNITS ?= fwd_full:bnl_fwd proxy_table_full:bnl_hash_table__d673cd87
+  drop_table:bnl_hash_table__52827def bufmgr:bnl_bufmgr fwd:bnl_fwd \
+  node_table:bnl_hash_table__c4333616 decide:bnl_decide
+PNR_FULL_UNITS ?= proxy_table_full:bnl_hash_table__d673cd87
 pnr:
 	$(SYNTH_SCRIPT) pnr build/synth/units $(PNR_KEPT_MODULES)
 	$(SYNTH_SCRIPT) default build/synth/units_full $(PNR_KEPT_MODULES)
@@ -142,11 +143,10 @@ EQ_UNITS ?= tsu:bnl_tsu sup:bnl_sup ingress:bnl_ingress \
   port_lan:bnl_port__30a1cd59:PortIndex=0 port_lan:bnl_port__30a1cd59:PortIndex=1 \
   port_interlink:bnl_port__2878cced:PortIndex=2 editor:bnl_editor mgmt:bnl_mgmt \
   drop_table:bnl_hash_table__52827def:Entries=1024,KeyW=72,PayloadW=1,WriteDelay=13 \
-  bufmgr:bnl_bufmgr \
+  bufmgr:bnl_bufmgr fwd:bnl_fwd \
   node_table:bnl_hash_table__c4333616:Entries=256,KeyW=48,PayloadW=133,WriteDelay=11 \
   decide:bnl_decide
-EQ_FULL_UNITS ?= fwd_full:bnl_fwd \
-  proxy_table_full:bnl_hash_table__d673cd87:Entries=512,KeyW=48,PayloadW=16,WriteDelay=9
+EQ_FULL_UNITS ?= proxy_table_full:bnl_hash_table__d673cd87:Entries=512,KeyW=48,PayloadW=16,WriteDelay=9
 eq:
 	rm -f build/eq/summary.txt
 	status=0; \

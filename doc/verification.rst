@@ -1347,8 +1347,38 @@ Unit layouts
 each from the same settings (``syn/config.mk``) and constraints
 (``syn/bnl_unit.sdc``), at the slow (WC) and fast (BC) corners. A unit passes
 with every net routed, no router DRC violation and no negative setup or hold
-slack at either corner. The decision pipeline's own logic has no run (see
-Known issues).
+slack at either corner. The decision pipeline is laid out flat with its three
+hashed tables (run ``decide``), at the place-and-route build's sizes.
+
+Units are laid out at the size where they have fewer cells. At the reduced
+sizes some arrays fall below the 4,096 bits at which the RAM wrapper maps them
+onto macros and are built of flops. The forwarding unit and the proxy table
+are therefore smaller at full size. ``make pnr`` lays the proxy table out
+from a second synthesis, of the full-size build (``PNR_FULL_UNITS``, run
+``proxy_table_full``). The forwarding unit's full-size run (``fwd_full``)
+did not route clean in three attempts, so it stays at the reduced size (see
+Known issues). The node table has 16 macros at
+either size, and the drop table's 8,192 entries take 44 larger macros, so
+both have more cells at full size and stay at the reduced size. The units
+without RAM macros differ by less than 1% between the sizes and stay there
+too. The counts below are synthesized cells with the macros among them, from
+the two syntheses of ``make pnr``, and neither synthesis printed a warning.
+
+==========================================  ============  ============  ==========
+Unit                                        Reduced size  Full size     Laid out
+==========================================  ============  ============  ==========
+``bnl_fwd``                                 72,477 (0)    15,314 (32)   reduced
+proxy table, 128 and 512 entries            77,277 (0)    34,391 (8)    full size
+node table, 256 and 1,024 entries           76,390 (16)   77,916 (16)   reduced
+drop table, 1,024 and 8,192 entries         41,057 (8)    48,582 (44)   reduced
+``bnl_decide`` without its tables           25,916 (6)    28,242 (6)    reduced
+``bnl_mgmt``                                27,676 (2)    28,382 (2)    reduced
+==========================================  ============  ============  ==========
+
+The figure in parentheses is the number of macros. The decision pipeline
+with its three tables has 220,640 cells at the reduced sizes and 189,131 at
+full size, because of the proxy table, but it is laid out only at the
+place-and-route build's sizes. A full-size run of it has not been made.
 
 Each row below is one run of ``make pnr`` on this tree, with ``NUM_CORES`` at
 2 and four runs at a time on a shared machine, so the wall times are rough.
@@ -1728,6 +1758,14 @@ Implementation
   where the tables' M7 wiring blocks the parent's M6 straps. Until the tables
   are laid out again as blocks, that logic has no routed netlist and no
   routed equivalence proof.
+- The forwarding unit has fewer cells at full size (15,314 with 32
+  register-file macros, against 72,477), but its full-size run did not route
+  clean, so it is laid out at the reduced size. The router left thousands of
+  M4 spacing violations at the pin edges of the register files: 2,335 after
+  five iterations with the macros as placed, 2,725 after three with every
+  macro turned upright on the M4 grid, and 2,197 after three with 8 um
+  channels between the macros at 25% utilization. Each run was stopped
+  there, so none of them has slack figures.
 - The whole block has not been assembled and laid out, so the paths between
   units are timed only by synthesis. Each unit's ports take 40% of the
   period on either side, as the pins of ``bnl_top`` do, which has not been

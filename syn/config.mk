@@ -33,14 +33,6 @@ export CORE_MARGIN = 2
 # sized by their cells holds at every second track.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# The forwarding unit at full size holds 32 register-file macros with their
-# pins on one edge. With the default halo the macro placer leaves channels of
-# about 2 um between them, and the router cannot reach every pin through them.
-ifeq ($(UNIT_NAME),fwd_full)
-export MACRO_PLACE_HALO = 8 2
-export CORE_UTILIZATION = 25
-endif
-
 # Hooks
 export POST_MACRO_PLACE_TCL = $(BNL_SYN)macro_orient.tcl
 export PRE_CTS_TCL = $(BNL_SYN)time_resets.tcl
