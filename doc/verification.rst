@@ -1762,8 +1762,8 @@ Implementation
   register-file macros, against 72,477), but its full-size run did not route
   clean, so it is laid out at the reduced size. The router left thousands of
   M4 spacing violations at the pin edges of the register files: 2,335 after
-  five iterations with the macros as placed, 2,725 after three with every
-  macro turned upright on the M4 grid, and 2,197 after three with 8 um
+  five iterations with the macros as placed, 2,725 after two with every
+  macro turned upright on the M4 grid, and 2,197 after two with 8 um
   channels between the macros at 25% utilization. Each run was stopped
   there, so none of them has slack figures.
 - The whole block has not been assembled and laid out, so the paths between
