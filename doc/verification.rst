@@ -1466,13 +1466,18 @@ the claim:
     register bit to 1. The RTL's bit holds any value until the first frame
     ends. The line writers read ``wr.parse`` only on a valid last word.
   - Editor unit (``make eq-reset``): ``host_tx.word[11]``, bit 8 of
-    ``ref_cycle``, differs in the first cycle after the reset while
-    ``host_tx.valid`` is low. The word comes from the host context's output
-    FIFO, whose entries have no reset. The host context's time inputs are
-    tied to zero, so synthesis removed the ``ref_cycle`` bits of those
-    entries, while the RTL's entries hold any value until their first write.
-    The host stream reads the word only while ``host_tx.valid`` is high.
+    ``ref_cycle``, differs in the first cycle after the reset. The host
+    context's time inputs are tied to zero, so synthesis removed every
+    register bit that carries ``ref_cycle`` for the host (the four setup
+    stages, the stamp stage and the output FIFO's entries). In the RTL these
+    are data registers with no reset, loaded in step with the word they
+    belong to, so they hold any value until the first word passes. The
+    waves that the proof writes end before the differing cycle, so which of
+    these registers reaches the output there was not seen.
 
+  ``make eq-reset`` ran on the routed ingress and editor netlists listed
+  below (``5110da2ccae4`` and ``bb650a42b917``) and ended not equivalent
+  (exit 1) after 392 s and 265 s, at the differences above.
   The proof stops at its first difference, so a later difference in the
   ingress and editor units is not ruled out by these traces. A further run
   that took the data outputs off both designs and compared only the valid,
