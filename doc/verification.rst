@@ -1348,7 +1348,8 @@ each from the same settings (``syn/config.mk``) and constraints
 (``syn/bnl_unit.sdc``), at the slow (WC) and fast (BC) corners. A unit passes
 with every net routed, no router DRC violation and no negative setup or hold
 slack at either corner. The decision pipeline is laid out flat with its three
-hashed tables (run ``decide``), at the place-and-route build's sizes.
+hashed tables (run ``decide``), at the place-and-route build's sizes, and no
+run of it has finished yet (see Known issues).
 
 Units are laid out at the size where they have fewer cells. At the reduced
 sizes some arrays fall below the 4,096 bits at which the RAM wrapper maps them
@@ -1497,9 +1498,9 @@ runs) are listed below, for the layouts that ``make pnr`` made of the RTL of
 this tree. The buffer manager's row is from a later run of ``make eq`` with
 ``EQ_UNITS`` set to that unit alone, on the layout in its row of Unit
 layouts, on a machine with a load average near 65. Every unit of
-``PNR_UNITS`` had a routed netlist and passed. The
-decision pipeline outside its three tables has no layout, so it has no
-proof. Wall times are on a loaded shared machine with two solver threads.
+``PNR_UNITS`` but the decision pipeline had a routed netlist and passed. The
+decision pipeline has no finished layout, so it has no proof. Wall times are
+on a loaded shared machine with two solver threads.
 Cells are the standard cells of the final netlist, and the hash is the first
 12 digits of the netlist's SHA-256, because the layouts are not kept in the
 repository.
@@ -1757,12 +1758,17 @@ Proofs
 Implementation
 ~~~~~~~~~~~~~~
 
-- The decision pipeline's own logic (``bnl_decide`` without its three hashed
-  tables) has no layout. Each table is laid out in a run of its own, and a
-  trial that took the tables' abstracts as blocks stopped in the power grid,
-  where the tables' M7 wiring blocks the parent's M6 straps. Until the tables
-  are laid out again as blocks, that logic has no routed netlist and no
-  routed equivalence proof.
+- The decision pipeline has no finished layout. ``make pnr`` lays it out
+  flat with its three tables (run ``decide``, 220,640 synthesized cells and
+  30 macros), which avoids the power-grid conflict of an earlier trial that
+  took the tables' abstracts as blocks (their M7 wiring blocked the parent's
+  M6 straps). The one flat run made so far, on the RTL before the node
+  numbering was changed, had not finished on a loaded machine after DECIDE_HOURS.
+  It had passed global placement and was in clock tree synthesis, where
+  setup was met at WC after repair and hold repair left DECIDE_HOLD.
+  It has therefore no routed netlist and no routed equivalence proof, and
+  the criteria of the other units (every net routed, no router DRC violation,
+  no negative slack at WC and BC) are not shown for it.
 - The forwarding unit has fewer cells at full size (15,314 with 32
   register-file macros, against 72,477), but its full-size run did not route
   clean, so it is laid out at the reduced size. The router left thousands of
@@ -1795,5 +1801,5 @@ Release
 
 Release 1.0 is not tagged. Every feature of the requirements is present,
 but the buffer manager's negative setup slack, the layout of the decision
-pipeline's own logic and of the whole block, and the two surviving planted
+pipeline and of the whole block, and the two surviving planted
 faults stand against it.
