@@ -1499,8 +1499,11 @@ this tree. The buffer manager's row is from a later run of ``make eq`` with
 ``EQ_UNITS`` set to that unit alone, on the layout in its row of Unit
 layouts, on a machine with a load average near 65. Every unit of
 ``PNR_UNITS`` but the decision pipeline had a routed netlist and passed. The
-decision pipeline has no finished layout, so it has no proof. Wall times are
-on a loaded shared machine with two solver threads.
+decision pipeline has no finished layout, so it has no proof. The node
+table's entries have since grown from 133 to 167 bits of payload (module
+``bnl_hash_table__190fe55a``), so its row and layout are of the earlier RTL
+and have not been run again. Wall times are on a loaded shared machine with
+two solver threads.
 Cells are the standard cells of the final netlist, and the hash is the first
 12 digits of the netlist's SHA-256, because the layouts are not kept in the
 repository.
