@@ -1400,6 +1400,12 @@ input through the 32-bit compare with the countdown to its register, 12.4 ps
 short. Registering the interval before the compare is the next change, and
 it has not been made or laid out.
 
+The proxy table at 512 entries replaces the 128-entry run in ``make pnr``
+and passes with half its cells. It was run with ``NUM_CORES`` at 3 on a
+machine loaded far beyond its cores, which accounts for its wall time. The
+ingress and editor runs were made again beside it and gave the same figures
+as their rows.
+
 =========================  ======  ======  ==============  ==========  ===========  ==========  ===  =========  ======
 Unit                        Cells  Macros  WC setup        WC hold     BC setup     BC hold     DRC  Wall time  Result
 =========================  ======  ======  ==============  ==========  ===========  ==========  ===  =========  ======
@@ -1414,6 +1420,7 @@ drop table, 1,024 entries  49,874       8  90.2 / 0.0      29.5 / 0.0  594.9 / 0
 ``bnl_bufmgr``, 64 KiB     82,131       9  -12.4 / -31.4   51.3 / 0.0  193.6 / 0.0  2.4 / 0.0     0  38.5 min   fail
 ``bnl_fwd``                79,407       0  166.9 / 0.0     58.0 / 0.0  248.3 / 0.0  26.5 / 0.0    0  1.7 min    pass
 proxy table, 128 entries   85,475       0  63.4 / 0.0      49.1 / 0.0  582.7 / 0.0  17.4 / 0.0    0  2.1 min    pass
+proxy table, 512 entries   41,339       8  154.2 / 0.0     44.9 / 0.0  618.6 / 0.0  20.6 / 0.0    0  20.5 min   pass
 node table, 256 entries    96,755      16  53.7 / 0.0      43.6 / 0.0  576.9 / 0.0  13.3 / 0.0    0  4.8 min    pass
 =========================  ======  ======  ==============  ==========  ===========  ==========  ===  =========  ======
 
