@@ -1617,6 +1617,13 @@ repository.
      - pass
      - 10 s
      - on
+   * - ``proxy_table_full``
+     - ``bnl_hash_table__d673cd87`` (Entries=512, KeyW=48, PayloadW=16, WriteDelay=9), full-size build
+     - 41,339, 8
+     - ``7e774108d692``
+     - pass
+     - 82 s
+     - on
 
 Only a finished proof counts as a pass. A missing netlist, a refused job, a
 run over ``EQ_WALL_SECONDS`` (2400 s by default) or an undecided proof fails
