@@ -1780,9 +1780,11 @@ Implementation
   30 macros), which avoids the power-grid conflict of an earlier trial that
   took the tables' abstracts as blocks (their M7 wiring blocked the parent's
   M6 straps). The one flat run made so far, on the RTL before the node
-  numbering was changed, had not finished on a loaded machine after DECIDE_HOURS.
-  It had passed global placement and was in clock tree synthesis, where
-  setup was met at WC after repair and hold repair left DECIDE_HOLD.
+  numbering was changed, had not finished after nearly two hours on a
+  machine loaded far beyond its cores. It had passed placement, clock tree
+  synthesis and global routing, and the repair after global routing left no
+  negative setup or hold slack (worst hold 0.1 ps, at the register-file pins
+  of the late stage). It was in detailed routing when this note was written.
   It has therefore no routed netlist and no routed equivalence proof, and
   the criteria of the other units (every net routed, no router DRC violation,
   no negative slack at WC and BC) are not shown for it.
