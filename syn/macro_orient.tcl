@@ -1,7 +1,7 @@
-# The RAM macros' M4 pins sit on the track grid, and in R0 and MY so do their
-# M4 power straps. Mirrored about the x axis, the straps land half a track off
-# that grid, so every macro is turned back upright and its lower edge is put on
-# the M4 pitch.
+# The RAM macros are drawn for R0 with their lower edge on the M4 pitch. When
+# the placer mirrors one about the x axis, it keeps the pins on the M4 tracks
+# but moves the M4 power straps half a track against them. Every macro is
+# therefore turned back upright (MX to R0, R180 to MY) on the M4 pitch.
 set block [ord::get_db_block]
 set pitch [expr {round(0.048 * [$block getDbUnitsPerMicron])}]
 set upright {R0 R0 MX R0 R180 MY MY MY}
