@@ -1784,7 +1784,13 @@ Implementation
   machine loaded far beyond its cores. It had passed placement, clock tree
   synthesis and global routing, and the repair after global routing left no
   negative setup or hold slack (worst hold 0.1 ps, at the register-file pins
-  of the late stage). It was in detailed routing when this note was written.
+  of the late stage). In detailed routing it held at about 119 violations
+  from the fifth iteration on, every one at the edges of the single
+  register-file macro that the placer had mirrored (R180), 111 of them M4
+  spacing faults to the macro's own shapes. The five register files placed
+  upright had none, which is why ``make pnr`` now turns mirrored macros
+  upright. The run was still routing when this note was written, and a run
+  with that fix has not been made.
   It has therefore no routed netlist and no routed equivalence proof, and
   the criteria of the other units (every net routed, no router DRC violation,
   no negative slack at WC and BC) are not shown for it.
