@@ -1348,8 +1348,8 @@ each from the same settings (``syn/config.mk``) and constraints
 (``syn/bnl_unit.sdc``), at the slow (WC) and fast (BC) corners. A unit passes
 with every net routed, no router DRC violation and no negative setup or hold
 slack at either corner. The decision pipeline is laid out flat with its three
-hashed tables (run ``decide``), at the place-and-route build's sizes, and no
-run of it has finished yet (see Known issues).
+hashed tables (run ``decide``), at the place-and-route build's sizes. Its
+run fails (see Known issues).
 
 Units are laid out at the size where they have fewer cells. At the reduced
 sizes some arrays fall below the 4,096 bits at which the RAM wrapper maps them
@@ -1404,25 +1404,27 @@ The proxy table at 512 entries replaces the 128-entry run in ``make pnr``
 and passes with half its cells. It was run with ``NUM_CORES`` at 3 on a
 machine loaded far beyond its cores, which accounts for its wall time. The
 ingress and editor runs were made again beside it and gave the same figures
-as their rows.
+as their rows. The decision pipeline's run is of the RTL before the node
+numbering was changed.
 
-=========================  ======  ======  ==============  ==========  ===========  ==========  ===  =========  ======
-Unit                        Cells  Macros  WC setup        WC hold     BC setup     BC hold     DRC  Wall time  Result
-=========================  ======  ======  ==============  ==========  ===========  ==========  ===  =========  ======
-``bnl_tsu``                 2,368       0  99.8 / 0.0      23.4 / 0.0  589.3 / 0.0  29.6 / 0.0    0  0.4 min    pass
-``bnl_sup``                 2,663       0  290.0 / 0.0     27.1 / 0.0  694.8 / 0.0  35.0 / 0.0    0  0.4 min    pass
-``bnl_ingress``            13,045       0  1.5 / 0.0       34.9 / 0.0  179.3 / 0.0  33.7 / 0.0    0  0.7 min    pass
-``bnl_port``, LAN A and B  23,153       0  582.0 / 0.0     12.6 / 0.0  810.8 / 0.0  23.8 / 0.0    0  0.8 min    pass
-``bnl_port``, interlink    23,081       0  575.9 / 0.0     24.4 / 0.0  809.2 / 0.0  25.4 / 0.0    0  0.8 min    pass
-``bnl_editor``             31,709       0  136.3 / 0.0     43.3 / 0.0  230.8 / 0.0  24.0 / 0.0    0  0.9 min    pass
-``bnl_mgmt``               36,546       2  38.9 / 0.0      43.4 / 0.0  210.1 / 0.0  10.4 / 0.0    0  1.1 min    pass
-drop table, 1,024 entries  49,874       8  90.2 / 0.0      29.5 / 0.0  594.9 / 0.0  18.3 / 0.0    0  1.6 min    pass
-``bnl_bufmgr``, 64 KiB     82,131       9  -12.4 / -31.4   51.3 / 0.0  193.6 / 0.0  2.4 / 0.0     0  38.5 min   fail
-``bnl_fwd``                79,407       0  166.9 / 0.0     58.0 / 0.0  248.3 / 0.0  26.5 / 0.0    0  1.7 min    pass
-proxy table, 128 entries   85,475       0  63.4 / 0.0      49.1 / 0.0  582.7 / 0.0  17.4 / 0.0    0  2.1 min    pass
-proxy table, 512 entries   41,339       8  154.2 / 0.0     44.9 / 0.0  618.6 / 0.0  20.6 / 0.0    0  20.5 min   pass
-node table, 256 entries    96,755      16  53.7 / 0.0      43.6 / 0.0  576.9 / 0.0  13.3 / 0.0    0  4.8 min    pass
-=========================  ======  ======  ==============  ==========  ===========  ==========  ===  =========  ======
+=========================  =======  ======  ==============  ==========  ===========  ==========  ===  =========  ======
+Unit                         Cells  Macros  WC setup        WC hold     BC setup     BC hold     DRC  Wall time  Result
+=========================  =======  ======  ==============  ==========  ===========  ==========  ===  =========  ======
+``bnl_tsu``                  2,368       0  99.8 / 0.0      23.4 / 0.0  589.3 / 0.0  29.6 / 0.0    0  0.4 min    pass
+``bnl_sup``                  2,663       0  290.0 / 0.0     27.1 / 0.0  694.8 / 0.0  35.0 / 0.0    0  0.4 min    pass
+``bnl_ingress``             13,045       0  1.5 / 0.0       34.9 / 0.0  179.3 / 0.0  33.7 / 0.0    0  0.7 min    pass
+``bnl_port``, LAN A and B   23,153       0  582.0 / 0.0     12.6 / 0.0  810.8 / 0.0  23.8 / 0.0    0  0.8 min    pass
+``bnl_port``, interlink     23,081       0  575.9 / 0.0     24.4 / 0.0  809.2 / 0.0  25.4 / 0.0    0  0.8 min    pass
+``bnl_editor``              31,709       0  136.3 / 0.0     43.3 / 0.0  230.8 / 0.0  24.0 / 0.0    0  0.9 min    pass
+``bnl_mgmt``                36,546       2  38.9 / 0.0      43.4 / 0.0  210.1 / 0.0  10.4 / 0.0    0  1.1 min    pass
+drop table, 1,024 entries   49,874       8  90.2 / 0.0      29.5 / 0.0  594.9 / 0.0  18.3 / 0.0    0  1.6 min    pass
+``bnl_bufmgr``, 64 KiB      82,131       9  -12.4 / -31.4   51.3 / 0.0  193.6 / 0.0  2.4 / 0.0     0  38.5 min   fail
+``bnl_fwd``                 79,407       0  166.9 / 0.0     58.0 / 0.0  248.3 / 0.0  26.5 / 0.0    0  1.7 min    pass
+proxy table, 128 entries    85,475       0  63.4 / 0.0      49.1 / 0.0  582.7 / 0.0  17.4 / 0.0    0  2.1 min    pass
+proxy table, 512 entries    41,339       8  154.2 / 0.0     44.9 / 0.0  618.6 / 0.0  20.6 / 0.0    0  20.5 min   pass
+node table, 256 entries     96,755      16  53.7 / 0.0      43.6 / 0.0  576.9 / 0.0  13.3 / 0.0    0  4.8 min    pass
+``bnl_decide``, flat       258,723      30  -34.2 / -71.3   14.9 / 0.0  222.5 / 0.0  8.5 / 0.0   254  115 min    fail
+=========================  =======  ======  ==============  ==========  ===========  ==========  ===  =========  ======
 
 Equivalence of the routed units
 -------------------------------
@@ -1506,7 +1508,8 @@ this tree. The buffer manager's row is from a later run of ``make eq`` with
 ``EQ_UNITS`` set to that unit alone, on the layout in its row of Unit
 layouts, on a machine with a load average near 65. Every unit of
 ``PNR_UNITS`` but the decision pipeline had a routed netlist and passed. The
-decision pipeline has no finished layout, so it has no proof. The node
+decision pipeline's layout fails and is of the earlier RTL, so it has no
+proof. The node
 table's entries have since grown from 133 to 167 bits of payload (module
 ``bnl_hash_table__190fe55a``), so its row and layout are of the earlier RTL
 and have not been run again. Wall times are on a loaded shared machine with
@@ -1775,25 +1778,20 @@ Proofs
 Implementation
 ~~~~~~~~~~~~~~
 
-- The decision pipeline has no finished layout. ``make pnr`` lays it out
-  flat with its three tables (run ``decide``, 220,640 synthesized cells and
-  30 macros), which avoids the power-grid conflict of an earlier trial that
-  took the tables' abstracts as blocks (their M7 wiring blocked the parent's
-  M6 straps). The one flat run made so far, on the RTL before the node
-  numbering was changed, had not finished after nearly two hours on a
-  machine loaded far beyond its cores. It had passed placement, clock tree
-  synthesis and global routing, and the repair after global routing left no
-  negative setup or hold slack (worst hold 0.1 ps, at the register-file pins
-  of the late stage). In detailed routing it held at about 119 violations
-  from the fifth iteration on, every one at the edges of the single
-  register-file macro that the placer had mirrored (R180), 111 of them M4
-  spacing faults to the macro's own shapes. The five register files placed
-  upright had none, which is why ``make pnr`` now turns mirrored macros
-  upright. The run was still routing when this note was written, and a run
-  with that fix has not been made.
-  It has therefore no routed netlist and no routed equivalence proof, and
-  the criteria of the other units (every net routed, no router DRC violation,
-  no negative slack at WC and BC) are not shown for it.
+- The decision pipeline's layout fails. ``make pnr`` lays it out flat with
+  its three tables (run ``decide``), which avoids the power-grid conflict of
+  an earlier trial that took the tables' abstracts as blocks (their M7 wiring
+  blocked the parent's M6 straps). The one flat run made so far, on the RTL
+  before the node numbering was changed, routed every net but left 254
+  router DRC violations and missed WC setup by 34.2 ps (row ``bnl_decide``
+  under Unit layouts). Every DRC violation lies at the edges of the single
+  register-file macro that the placer had mirrored (R180). The five register
+  files placed upright have none, so ``make pnr`` now turns mirrored macros
+  upright, and a run with that fix has not finished. The two setup misses
+  run from the configuration input ``cfg.cfg[251]``, which takes 40% of the
+  period as a unit port, across the die to ``u_node.b[132]``. The routed
+  netlist is of the earlier RTL, so it has no equivalence proof against this
+  tree.
 - The forwarding unit has fewer cells at full size (15,314 with 32
   register-file macros, against 72,477), but its full-size run did not route
   clean, so it is laid out at the reduced size. The router left thousands of
