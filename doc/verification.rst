@@ -1347,8 +1347,39 @@ Unit layouts
 each from the same settings (``syn/config.mk``) and constraints
 (``syn/bnl_unit.sdc``), at the slow (WC) and fast (BC) corners. A unit passes
 with every net routed, no router DRC violation and no negative setup or hold
-slack at either corner. The decision pipeline's own logic has no run (see
-Known issues).
+slack at either corner. The decision pipeline is laid out flat with its three
+hashed tables (run ``decide``), at the place-and-route build's sizes. Its
+run fails (see Known issues).
+
+Units are laid out at the size where they have fewer cells. At the reduced
+sizes some arrays fall below the 4,096 bits at which the RAM wrapper maps them
+onto macros and are built of flops. The forwarding unit and the proxy table
+are therefore smaller at full size. ``make pnr`` lays the proxy table out
+from a second synthesis, of the full-size build (``PNR_FULL_UNITS``, run
+``proxy_table_full``). The forwarding unit's full-size run (``fwd_full``)
+did not route clean in three attempts, so it stays at the reduced size (see
+Known issues). The node table has 16 macros at
+either size, and the drop table's 8,192 entries take 44 larger macros, so
+both have more cells at full size and stay at the reduced size. The units
+without RAM macros differ by less than 1% between the sizes and stay there
+too. The counts below are synthesized cells with the macros among them, from
+the two syntheses of ``make pnr``, and neither synthesis printed a warning.
+
+==========================================  ============  ============  ==========
+Unit                                        Reduced size  Full size     Laid out
+==========================================  ============  ============  ==========
+``bnl_fwd``                                 72,477 (0)    15,314 (32)   reduced
+proxy table, 128 and 512 entries            77,277 (0)    34,391 (8)    full size
+node table, 256 and 1,024 entries           76,390 (16)   77,916 (16)   reduced
+drop table, 1,024 and 8,192 entries         41,057 (8)    48,582 (44)   reduced
+``bnl_decide`` without its tables           25,916 (6)    28,242 (6)    reduced
+``bnl_mgmt``                                27,676 (2)    28,382 (2)    reduced
+==========================================  ============  ============  ==========
+
+The figure in parentheses is the number of macros. The decision pipeline
+with its three tables has 220,640 cells at the reduced sizes and 189,131 at
+full size, because of the proxy table, but it is laid out only at the
+place-and-route build's sizes. A full-size run of it has not been made.
 
 Each row below is one run of ``make pnr`` on this tree, with ``NUM_CORES`` at
 2 and four runs at a time on a shared machine, so the wall times are rough.
@@ -1369,22 +1400,31 @@ input through the 32-bit compare with the countdown to its register, 12.4 ps
 short. Registering the interval before the compare is the next change, and
 it has not been made or laid out.
 
-=========================  ======  ======  ==============  ==========  ===========  ==========  ===  =========  ======
-Unit                        Cells  Macros  WC setup        WC hold     BC setup     BC hold     DRC  Wall time  Result
-=========================  ======  ======  ==============  ==========  ===========  ==========  ===  =========  ======
-``bnl_tsu``                 2,368       0  99.8 / 0.0      23.4 / 0.0  589.3 / 0.0  29.6 / 0.0    0  0.4 min    pass
-``bnl_sup``                 2,663       0  290.0 / 0.0     27.1 / 0.0  694.8 / 0.0  35.0 / 0.0    0  0.4 min    pass
-``bnl_ingress``            13,045       0  1.5 / 0.0       34.9 / 0.0  179.3 / 0.0  33.7 / 0.0    0  0.7 min    pass
-``bnl_port``, LAN A and B  23,153       0  582.0 / 0.0     12.6 / 0.0  810.8 / 0.0  23.8 / 0.0    0  0.8 min    pass
-``bnl_port``, interlink    23,081       0  575.9 / 0.0     24.4 / 0.0  809.2 / 0.0  25.4 / 0.0    0  0.8 min    pass
-``bnl_editor``             31,709       0  136.3 / 0.0     43.3 / 0.0  230.8 / 0.0  24.0 / 0.0    0  0.9 min    pass
-``bnl_mgmt``               36,546       2  38.9 / 0.0      43.4 / 0.0  210.1 / 0.0  10.4 / 0.0    0  1.1 min    pass
-drop table, 1,024 entries  49,874       8  90.2 / 0.0      29.5 / 0.0  594.9 / 0.0  18.3 / 0.0    0  1.6 min    pass
-``bnl_bufmgr``, 64 KiB     82,131       9  -12.4 / -31.4   51.3 / 0.0  193.6 / 0.0  2.4 / 0.0     0  38.5 min   fail
-``bnl_fwd``                79,407       0  166.9 / 0.0     58.0 / 0.0  248.3 / 0.0  26.5 / 0.0    0  1.7 min    pass
-proxy table, 128 entries   85,475       0  63.4 / 0.0      49.1 / 0.0  582.7 / 0.0  17.4 / 0.0    0  2.1 min    pass
-node table, 256 entries    96,755      16  53.7 / 0.0      43.6 / 0.0  576.9 / 0.0  13.3 / 0.0    0  4.8 min    pass
-=========================  ======  ======  ==============  ==========  ===========  ==========  ===  =========  ======
+The proxy table at 512 entries replaces the 128-entry run in ``make pnr``
+and passes with half its cells. It was run with ``NUM_CORES`` at 3 on a
+machine loaded far beyond its cores, which accounts for its wall time. The
+ingress and editor runs were made again beside it and gave the same figures
+as their rows. The decision pipeline's run is of the RTL before the node
+numbering was changed.
+
+=========================  =======  ======  ==============  ==========  ===========  ==========  ===  =========  ======
+Unit                         Cells  Macros  WC setup        WC hold     BC setup     BC hold     DRC  Wall time  Result
+=========================  =======  ======  ==============  ==========  ===========  ==========  ===  =========  ======
+``bnl_tsu``                  2,368       0  99.8 / 0.0      23.4 / 0.0  589.3 / 0.0  29.6 / 0.0    0  0.4 min    pass
+``bnl_sup``                  2,663       0  290.0 / 0.0     27.1 / 0.0  694.8 / 0.0  35.0 / 0.0    0  0.4 min    pass
+``bnl_ingress``             13,045       0  1.5 / 0.0       34.9 / 0.0  179.3 / 0.0  33.7 / 0.0    0  0.7 min    pass
+``bnl_port``, LAN A and B   23,153       0  582.0 / 0.0     12.6 / 0.0  810.8 / 0.0  23.8 / 0.0    0  0.8 min    pass
+``bnl_port``, interlink     23,081       0  575.9 / 0.0     24.4 / 0.0  809.2 / 0.0  25.4 / 0.0    0  0.8 min    pass
+``bnl_editor``              31,709       0  136.3 / 0.0     43.3 / 0.0  230.8 / 0.0  24.0 / 0.0    0  0.9 min    pass
+``bnl_mgmt``                36,546       2  38.9 / 0.0      43.4 / 0.0  210.1 / 0.0  10.4 / 0.0    0  1.1 min    pass
+drop table, 1,024 entries   49,874       8  90.2 / 0.0      29.5 / 0.0  594.9 / 0.0  18.3 / 0.0    0  1.6 min    pass
+``bnl_bufmgr``, 64 KiB      82,131       9  -12.4 / -31.4   51.3 / 0.0  193.6 / 0.0  2.4 / 0.0     0  38.5 min   fail
+``bnl_fwd``                 79,407       0  166.9 / 0.0     58.0 / 0.0  248.3 / 0.0  26.5 / 0.0    0  1.7 min    pass
+proxy table, 128 entries    85,475       0  63.4 / 0.0      49.1 / 0.0  582.7 / 0.0  17.4 / 0.0    0  2.1 min    pass
+proxy table, 512 entries    41,339       8  154.2 / 0.0     44.9 / 0.0  618.6 / 0.0  20.6 / 0.0    0  20.5 min   pass
+node table, 256 entries     96,755      16  53.7 / 0.0      43.6 / 0.0  576.9 / 0.0  13.3 / 0.0    0  4.8 min    pass
+``bnl_decide``, flat       258,723      30  -34.2 / -71.3   14.9 / 0.0  222.5 / 0.0  8.5 / 0.0   254  115 min    fail
+=========================  =======  ======  ==============  ==========  ===========  ==========  ===  =========  ======
 
 Equivalence of the routed units
 -------------------------------
@@ -1421,12 +1461,39 @@ the claim:
   power-up, was tried on the time-stamp, supervision, ingress, editor and
   management units and on both port netlists. It passes on the time-stamp unit
   and reports a difference on the others, and on the drop table it did not
-  finish in 15 minutes. In the supervision unit's witness, the outputs differ
-  only in the first cycle, before the reset has acted, at bits of a data
-  register with no reset (``u_tx.out_word``) that synthesis replaced by a
-  constant. The witnesses of the other units were not traced. The power-up
-  proof passes on the same netlists, and it covers every run that begins with
-  a reset.
+  finish in 15 minutes. The power-up proof passes on the same netlists, and it
+  covers every run that begins with a reset. The differences traced so far
+  are all at data registers that need no reset:
+
+  - Supervision unit: the outputs differ only in the first cycle, before the
+    reset has acted, at bits of a data register with no reset
+    (``u_tx.out_word``) that synthesis replaced by a constant.
+  - Ingress unit (``make eq-reset``): ``wr.parse[100]``, bit 4 of
+    ``corr_offset``, differs in the first cycle after the reset while
+    ``wr.valid`` is low. The parser's ``wr_parse`` has no reset and is loaded
+    only at the end of a frame. Every header is shorter than 24 bytes, so
+    this bit of the header length plus 8 is always 1, and synthesis tied the
+    register bit to 1. The RTL's bit holds any value until the first frame
+    ends. The line writers read ``wr.parse`` only on a valid last word.
+  - Editor unit (``make eq-reset``): ``host_tx.word[11]``, bit 8 of
+    ``ref_cycle``, differs in the first cycle after the reset. The host
+    context's time inputs are tied to zero, so synthesis removed every
+    register bit that carries ``ref_cycle`` for the host (the four setup
+    stages, the stamp stage and the output FIFO's entries). In the RTL these
+    are data registers with no reset, loaded in step with the word they
+    belong to, so they hold any value until the first word passes. The
+    waves that the proof writes end before the differing cycle, so which of
+    these registers reaches the output there was not seen.
+
+  ``make eq-reset`` ran on the routed ingress and editor netlists listed
+  below (``5110da2ccae4`` and ``bb650a42b917``) and ended not equivalent
+  (exit 1) after 392 s and 265 s, at the differences above.
+  The proof stops at its first difference, so a later difference in the
+  ingress and editor units is not ruled out by these traces. A further run
+  that took the data outputs off both designs and compared only the valid,
+  ready, event and interrupt outputs from reset ended with no answer after
+  900 s on both units. The differences of the management and port units
+  were not traced.
 
 To show that the check can fail, a copy of the routed ``tsu`` netlist with one
 AND2 cell (``_2333_``) changed to an OR2 was run through the same script. It
@@ -1440,9 +1507,13 @@ runs) are listed below, for the layouts that ``make pnr`` made of the RTL of
 this tree. The buffer manager's row is from a later run of ``make eq`` with
 ``EQ_UNITS`` set to that unit alone, on the layout in its row of Unit
 layouts, on a machine with a load average near 65. Every unit of
-``PNR_UNITS`` had a routed netlist and passed. The
-decision pipeline outside its three tables has no layout, so it has no
-proof. Wall times are on a loaded shared machine with two solver threads.
+``PNR_UNITS`` but the decision pipeline had a routed netlist and passed. The
+decision pipeline's layout fails and is of the earlier RTL, so it has no
+proof. The node
+table's entries have since grown from 133 to 167 bits of payload (module
+``bnl_hash_table__190fe55a``), so its row and layout are of the earlier RTL
+and have not been run again. Wall times are on a loaded shared machine with
+two solver threads.
 Cells are the standard cells of the final netlist, and the hash is the first
 12 digits of the netlist's SHA-256, because the layouts are not kept in the
 repository.
@@ -1548,6 +1619,13 @@ repository.
      - ``01587fc0e29b``
      - pass
      - 10 s
+     - on
+   * - ``proxy_table_full``
+     - ``bnl_hash_table__d673cd87`` (Entries=512, KeyW=48, PayloadW=16, WriteDelay=9), full-size build
+     - 41,339, 8
+     - ``7e774108d692``
+     - pass
+     - 82 s
      - on
 
 Only a finished proof counts as a pass. A missing netlist, a refused job, a
@@ -1700,12 +1778,28 @@ Proofs
 Implementation
 ~~~~~~~~~~~~~~
 
-- The decision pipeline's own logic (``bnl_decide`` without its three hashed
-  tables) has no layout. Each table is laid out in a run of its own, and a
-  trial that took the tables' abstracts as blocks stopped in the power grid,
-  where the tables' M7 wiring blocks the parent's M6 straps. Until the tables
-  are laid out again as blocks, that logic has no routed netlist and no
-  routed equivalence proof.
+- The decision pipeline's layout fails. ``make pnr`` lays it out flat with
+  its three tables (run ``decide``), which avoids the power-grid conflict of
+  an earlier trial that took the tables' abstracts as blocks (their M7 wiring
+  blocked the parent's M6 straps). The one flat run made so far, on the RTL
+  before the node numbering was changed, routed every net but left 254
+  router DRC violations and missed WC setup by 34.2 ps (row ``bnl_decide``
+  under Unit layouts). Every DRC violation lies at the edges of the single
+  register-file macro that the placer had mirrored (R180). The five register
+  files placed upright have none, so ``make pnr`` now turns mirrored macros
+  upright, and a run with that fix has not finished. The two setup misses
+  run from the configuration input ``cfg.cfg[251]``, which takes 40% of the
+  period as a unit port, across the die to ``u_node.b[132]``. The routed
+  netlist is of the earlier RTL, so it has no equivalence proof against this
+  tree.
+- The forwarding unit has fewer cells at full size (15,314 with 32
+  register-file macros, against 72,477), but its full-size run did not route
+  clean, so it is laid out at the reduced size. The router left thousands of
+  M4 spacing violations at the pin edges of the register files: 2,335 after
+  five iterations with the macros as placed, 2,725 after two with every
+  macro turned upright on the M4 grid, and 2,197 after two with 8 um
+  channels between the macros at 25% utilization. Each run was stopped
+  there, so none of them has slack figures.
 - The whole block has not been assembled and laid out, so the paths between
   units are timed only by synthesis. Each unit's ports take 40% of the
   period on either side, as the pins of ``bnl_top`` do, which has not been
@@ -1719,14 +1813,16 @@ Implementation
   ideal clocks and wires by fan-out alone the worst paths miss, so a layout
   of the whole block may still miss 1,739 ps.
 - The routed equivalence proofs start from power-up. A proof from the
-  units' resets reports differences on most units. For the
-  supervision unit they come from a data register with no reset that
-  synthesis tied to a constant, and for the others they have not been traced.
+  units' resets reports differences on most units, so ``make eq-reset``
+  fails. The first difference of the supervision, ingress and editor units
+  is at a data register with no reset that synthesis tied to a constant or
+  removed, which needs no reset. Later differences in those units, and the
+  differences of the management and port units, have not been traced.
 
 Release
 ~~~~~~~
 
 Release 1.0 is not tagged. Every feature of the requirements is present,
 but the buffer manager's negative setup slack, the layout of the decision
-pipeline's own logic and of the whole block, and the two surviving planted
+pipeline and of the whole block, and the two surviving planted
 faults stand against it.
