@@ -1,11 +1,12 @@
 #!/usr/bin/env python3
 """Run every line of dv/*/tests.list (or tests_long.list) on the simulator and summarize."""
 import argparse
-import concurrent.futures
 import glob
+import json
 import os
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -76,19 +77,30 @@ def simulator_words(test):
     return words
 
 
-def run_one(test, build_dir, timeout, elab_first):
-    log_path = os.path.join(build_dir, test["name"] + ".log")
+def sources_of(test):
     sources = top_level_sources(test["unit"])
-    sources = sources + ["-f", test["file_list"], "--top", test["top"]]
+    return sources + ["-f", test["file_list"], "--top", test["top"]]
+
+
+def build_words(test):
+    """Options that change the compiled model. Tests that share them share one
+    build in the cache."""
+    return [word for word in simulator_words(test) if not word.startswith("+")]
+
+
+def run_one(test, build_dir, timeout, elab_first, options):
+    log_path = os.path.join(build_dir, test["name"] + ".log")
+    sources = sources_of(test)
     started = time.time()
-    if elab_first:
-        elab = subprocess.run(["poppy", "elab"] + sources, cwd=ROOT, stdout=subprocess.PIPE,
+    if elab_first and test.get("first"):
+        elab = subprocess.run(["poppy", "elab"] + options + sources, cwd=ROOT,
+                              stdout=subprocess.PIPE,
                               stderr=subprocess.STDOUT, text=True, errors="replace")
         if elab.returncode != 0:
             with open(log_path, "w") as handle:
                 handle.write(elab.stdout)
             return test["name"], "BUILD ERROR", time.time() - started, log_path, []
-    command = ["poppy", "sim"] + sources + ["--seed", test["seed"]]
+    command = ["poppy", "sim"] + options + sources + ["--seed", test["seed"]]
     command += ["+bnl_out_dir=" + build_dir] + simulator_words(test)
     try:
         result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE,
@@ -108,16 +120,90 @@ def run_one(test, build_dir, timeout, elab_first):
     return test["name"], "PASS" if passed else "FAIL", time.time() - started, log_path, measures
 
 
+class Scheduler:
+    """Runs tests on a fixed number of jobs, longest expected first. The first test
+    of each build runs alone, so that it fills the simulator's cache, and the other
+    tests of that build start once it has ended and take the compiled model from
+    there."""
+
+    def __init__(self, tests, jobs, expected, run, report, stop_on_fail):
+        self.lock = threading.Condition()
+        self.ready = []
+        self.waiting = {}
+        self.running = 0
+        self.stopped = False
+        self.expected = expected
+        self.run = run
+        self.report = report
+        self.stop_on_fail = stop_on_fail
+        self.not_run = []
+        for test in tests:
+            key = build_key(test)
+            if key in self.waiting:
+                self.waiting[key].append(test)
+            else:
+                self.waiting[key] = []
+                self.ready.append(test)
+                test["first"] = True
+        self.order = {test["name"]: number for number, test in enumerate(tests)}
+        self.workers = [threading.Thread(target=self.work) for _ in range(jobs)]
+
+    def pick(self):
+        if self.stop_on_fail:
+            return min(self.ready, key=lambda test: self.order[test["name"]])
+        return max(self.ready, key=lambda test: self.expected(test))
+
+    def work(self):
+        while True:
+            with self.lock:
+                while not self.ready and (self.running or any(self.waiting.values())) \
+                        and not self.stopped:
+                    self.lock.wait()
+                if self.stopped or not self.ready:
+                    return
+                test = self.pick()
+                self.ready.remove(test)
+                self.running += 1
+            result = self.run(test)
+            with self.lock:
+                self.running -= 1
+                self.ready += self.waiting.pop(build_key(test), [])
+                if result[1] in ("FAIL", "BUILD ERROR") and self.stop_on_fail:
+                    self.stopped = True
+                    self.not_run = self.ready + [t for rest in self.waiting.values()
+                                                 for t in rest]
+                self.report(result)
+                self.lock.notify_all()
+
+    def start(self):
+        for worker in self.workers:
+            worker.start()
+        for worker in self.workers:
+            worker.join()
+
+
+def build_key(test):
+    return tuple(sources_of(test) + build_words(test))
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "test"))
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--list", default="", help="comma-separated dv folders to run")
     parser.add_argument("--long", action="store_true",
                         help="run the lines of dv/*/tests_long.list instead of tests.list")
     parser.add_argument("--elab-first", action="store_true",
-                        help="elaborate before simulating and report build errors apart")
+                        help="elaborate each build before its first test and report build "
+                        "errors apart")
+    parser.add_argument("--stop-on-fail", action="store_true",
+                        help="run the tests in the order given and stop at the first that "
+                        "fails or does not build")
+    parser.add_argument("--threads", type=int, default=1,
+                        help="simulator threads per test; one, as the jobs fill the cores")
+    parser.add_argument("--cache", default="",
+                        help="simulator cache folder, default BUILD/cache")
     parser.add_argument("select", nargs="*")
     arguments = parser.parse_args()
 
@@ -128,34 +214,62 @@ def main():
     known = read_known_failures()
     if not tests:
         sys.exit("no tests selected")
+    if arguments.stop_on_fail:
+        position = {name: number for number, name in enumerate(arguments.select)}
+        tests.sort(key=lambda test: position.get(test["name"], len(position)))
+    cache = os.path.abspath(arguments.cache or os.path.join(arguments.build, "cache"))
+    options = ["--threads", str(arguments.threads), "--build-threads", str(arguments.threads),
+               "--cache", cache]
+
+    # Run times of earlier runs in this build folder order the queue
+    durations_path = os.path.join(arguments.build, "durations.json")
+    durations = {}
+    if os.path.exists(durations_path):
+        with open(durations_path) as handle:
+            durations = json.load(handle)
+
+    def expected(test):
+        return durations.get(test["name"], 120.0 if test["unit"].startswith("top") else 20.0)
 
     results = []
-    with concurrent.futures.ThreadPoolExecutor(arguments.jobs) as pool:
-        futures = [pool.submit(run_one, test, arguments.build, arguments.timeout,
-                               arguments.elab_first) for test in tests]
-        for future in concurrent.futures.as_completed(futures):
-            name, verdict, seconds, log_path, measures = future.result()
-            passed = verdict == "PASS"
-            if passed:
-                state = "PASS" if name not in known else "PASS (listed as known failure)"
-            elif name in known:
-                state = "KNOWN FAILURE"
-            else:
-                state = verdict
-            print(f"{state:14s} {name:40s} {seconds:7.1f} s  {os.path.relpath(log_path, ROOT)}",
-                  flush=True)
-            for measure in measures:
-                print(f"    {measure}", flush=True)
-            results.append((name, passed))
 
+    def run(test):
+        return run_one(test, arguments.build, arguments.timeout, arguments.elab_first, options)
+
+    def report(result):
+        name, verdict, seconds, log_path, measures = result
+        passed = verdict == "PASS"
+        if passed:
+            state = "PASS" if name not in known else "PASS (listed as known failure)"
+        elif name in known:
+            state = "KNOWN FAILURE"
+        else:
+            state = verdict
+        print(f"{state:14s} {name:40s} {seconds:7.1f} s  {os.path.relpath(log_path, ROOT)}",
+              flush=True)
+        for measure in measures:
+            print(f"    {measure}", flush=True)
+        results.append((name, passed))
+        if verdict in ("PASS", "FAIL"):
+            durations[name] = round(seconds, 1)
+
+    scheduler = Scheduler(tests, arguments.jobs, expected, run, report,
+                          arguments.stop_on_fail)
+    scheduler.start()
+    with open(durations_path, "w") as handle:
+        json.dump(durations, handle, indent=1, sort_keys=True)
+
+    for test in scheduler.not_run:
+        print(f"{'NOT RUN':14s} {test['name']:40s} stopped at the first failure")
     passed = sum(1 for _, ok in results if ok)
     unexpected = [name for name, ok in results if not ok and name not in known]
-    expected = [name for name, ok in results if not ok and name in known]
-    for name in expected:
+    expected_failures = [name for name, ok in results if not ok and name in known]
+    for name in expected_failures:
         print(f"known failure: {name}: {known[name]}")
     print(f"{passed} passed, {len(unexpected)} failed")
-    if expected:
-        print(f"{len(expected)} known failures did not pass (listed in dv/known_failures.list)")
+    if expected_failures:
+        print(f"{len(expected_failures)} known failures did not pass "
+              "(listed in dv/known_failures.list)")
     sys.exit(1 if unexpected else 0)
 
 
