@@ -1,13 +1,14 @@
 #!/usr/bin/env python3
 """Apply each mutant of mutants.tsv to a copy of the repository and run its tests.
 
-A mutant is killed when a test that passes on the design fails on the copy. A copy that
-does not build, or a run stopped by the wall-clock limit, is reported as such and never
-counted as a kill.
+A mutant is killed when a test that passes on the design fails on the copy, and its
+run stops at that first failing test. A copy that does not build, or a run stopped by
+the wall-clock limit, is reported as such and never counted as a kill.
 """
 import argparse
 import concurrent.futures
 import difflib
+import json
 import os
 import shutil
 import subprocess
@@ -17,6 +18,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
 COPY_ITEMS = ["rtl", "dv", "tools", "Makefile"]
+DURATIONS = os.path.join(ROOT, "build", "test", "durations.json")
 
 
 def read_rows():
@@ -61,11 +63,22 @@ def test_names(column):
             with open(listing) as handle:
                 for line in handle:
                     fields = line.split("#", 1)[0].split()
-                    if fields and fields[0] not in failing:
+                    if fields and fields[0] not in failing and fields[0] not in names:
                         names.append(fields[0])
-        else:
+        elif item not in names:
             names.append(item)
     return names
+
+
+def cheapest_first(names):
+    """Shortest run of make test first, so that a mutant is usually stopped by a
+    short test. Without those times, unit tests go ahead of top-level ones."""
+    durations = {}
+    if os.path.exists(DURATIONS):
+        with open(DURATIONS) as handle:
+            durations = json.load(handle)
+    return sorted(names, key=lambda name: (durations.get(name, 600.0 if name.startswith("top")
+                                                          else 60.0), names.index(name)))
 
 
 def drawn_lines(row):
@@ -127,8 +140,9 @@ def run_mutant(row, build_root, timeout):
         handle.writelines(lines)
 
     command = [sys.executable, "tools/run_tests.py", "--jobs", "1", "--timeout", str(timeout),
-               "--build", os.path.join(copy, "build", "test"), "--elab-first"]
-    command += test_names(row["tests"])
+               "--build", os.path.join(copy, "build", "test"), "--elab-first",
+               "--stop-on-fail"]
+    command += cheapest_first(test_names(row["tests"]))
     result = subprocess.run(command, cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                             text=True, errors="replace")
     output = result.stdout
