@@ -2,7 +2,6 @@
 import argparse
 import collections
 import concurrent.futures
-import fnmatch
 import glob
 import itertools
 import json
@@ -61,10 +60,15 @@ def read_tests(selection):
                 if selection and not any(word in name for word in selection):
                     continue
                 extra = fields[4:]
+                plusargs = [arg for arg in extra if arg.startswith("+")]
+                # Verilator draws every variable of the model from the seed, the
+                # testbench's included, where the simulator draws only the named module.
+                if any(arg.startswith("random_start=") for arg in extra):
+                    plusargs.append("+verilator+rand+reset+2")
                 tests.append(dict(folder=folder, name=name, file_list=file_list, top=top,
-                                  seed=seed,
-                                  plusargs=[arg for arg in extra if arg.startswith("+")],
-                                  dropped=[arg for arg in extra if not arg.startswith("+")]))
+                                  seed=seed, plusargs=plusargs,
+                                  dropped=[arg for arg in extra if not arg.startswith("+")
+                                           and not arg.startswith("random_start=")]))
     return tests
 
 
@@ -215,6 +219,9 @@ def verilate(key, build_dir):
         handle.write("`verilator_config\n")
         for pattern in UNCOUNTED:
             handle.write(f'coverage_off -file "{pattern}"\n')
+        for pattern, lines, _ in read_exclusions():
+            if lines:
+                handle.write(f'coverage_off -file "{pattern}" -lines {lines}\n')
     command = ["verilator"] + VERILATOR_OPTIONS + [control, "-f", flat_list, "--top-module", top,
                                                    "-Mdir", os.path.join(model, "obj"),
                                                    "-o", "model"]
@@ -328,50 +335,9 @@ def run_failure(log_path):
 
 
 # COVERAGE DATA
-def read_points(path):
-    """Points of a merged data file, summed over instances."""
-    points = collections.Counter()
-    pattern = re.compile(r"^C '(.*)' (\d+)$")
-    unparsed = 0
-    with open(path, errors="replace") as handle:
-        for line in handle:
-            line = line.rstrip("\n")
-            if not line.startswith("C "):
-                continue
-            match = pattern.match(line)
-            if not match:
-                unparsed += 1
-                continue
-            fields = {}
-            for item in match.group(1).split("\x01"):
-                if "\x02" in item:
-                    name, value = item.split("\x02", 1)
-                    fields[name] = value
-            kind = fields.get("t", "")
-            span = fields.get("S", fields.get("l", "0"))
-            comment = fields.get("o", "")
-            if kind == "covergroup":
-                comment = fields.get("h", "")
-            key = (fields.get("f", ""), int(fields.get("l", "0")), fields.get("n", ""), kind,
-                   comment, span)
-            points[key] += int(match.group(2))
-    if unparsed:
-        sys.exit(f"{path}: {unparsed} coverage lines could not be read")
-    return points
-
-
-def expand_span(span):
-    lines = set()
-    for part in span.split(","):
-        if "-" in part:
-            first, last = part.split("-", 1)
-            lines.update(range(int(first), int(last) + 1))
-        elif part:
-            lines.add(int(part))
-    return lines
-
-
 def read_exclusions():
+    """Exclusions as (pattern, lines or empty, reason). A whole file leaves the
+    lcov data, and a line range gets no coverage points in the model."""
     rules = []
     if not os.path.exists(EXCLUSIONS):
         return rules
@@ -384,76 +350,89 @@ def read_exclusions():
             if not reason.strip():
                 sys.exit(f"{EXCLUSIONS}:{number}: an exclusion needs a reason")
             pattern, _, lines = target.partition(":")
-            rules.append((pattern, expand_span(lines) if lines else None, reason.strip()))
+            if lines and not re.fullmatch(r"\d+(-\d+)?", lines):
+                sys.exit(f"{EXCLUSIONS}:{number}: expected PATH:FIRST-LAST")
+            rules.append((pattern, lines, reason.strip()))
     return rules
 
 
-def excluded(rules, path, lines):
-    for pattern, rule_lines, _ in rules:
-        if fnmatch.fnmatch(path, pattern) and (rule_lines is None or lines <= rule_lines):
-            return True
-    return False
-
-
-def relative(path):
-    full = path if os.path.isabs(path) else os.path.join(ROOT, path)
-    return os.path.relpath(os.path.realpath(full), os.path.realpath(ROOT))
-
-
-def summarize(points, rules):
-    """Line and branch points per RTL file, and the cover points by name."""
-    line_hits = collections.defaultdict(dict)
-    branches = collections.defaultdict(list)
+def read_cover_points(path):
+    """Named cover points and covergroup bins of a merged data file, summed over
+    instances. Line and branch points are left to lcov."""
     covers = collections.Counter()
-    for (path, line, _, kind, comment, span), count in points.items():
-        path = relative(path)
-        if kind == "user":
-            name = comment if comment and comment != "cover" else f"{path}:{line}"
-            covers[(name, path)] += count
-            continue
-        if kind == "covergroup":
-            covers[(comment, path)] += count
-            continue
-        if not path.startswith("rtl/") or kind not in ("line", "branch"):
-            continue
-        lines = expand_span(span) or {line}
-        if excluded(rules, path, lines):
-            continue
-        if kind == "line":
-            for number in lines:
-                line_hits[path][number] = line_hits[path].get(number, False) or count > 0
-        # Decisions of if and ?: are branch points of their own, and case items are
-        # counted from their line points, which have no branch point.
-        if kind == "branch" or comment == "case":
-            branches[path].append((line, comment, count > 0))
-    files = {}
-    for path in set(line_hits) | set(branches):
-        hits = line_hits.get(path, {})
-        taken = branches.get(path, [])
-        files[path] = dict(lines=len(hits), lines_hit=sum(hits.values()),
-                           missed_lines=sorted(n for n, hit in hits.items() if not hit),
-                           branches=len(taken), branches_hit=sum(hit for _, _, hit in taken),
-                           missed_branches=sorted((n, c) for n, c, hit in taken if not hit))
-    return files, covers
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    with open(path, errors="replace") as handle:
+        for line in handle:
+            match = pattern.match(line.rstrip("\n"))
+            if not match:
+                if line.startswith("C "):
+                    sys.exit(f"{path}: unreadable coverage line: {line[:80]!r}")
+                continue
+            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")
+                          if "\x02" in item)
+            kind = fields.get("t", "")
+            if kind not in ("user", "covergroup"):
+                continue
+            where = os.path.relpath(os.path.join(ROOT, fields.get("f", "")), ROOT)
+            name = fields.get("h", "") if kind == "covergroup" else fields.get("o", "")
+            if not name or name == "cover":
+                name = f"{where}:{fields.get('l', '0')}"
+            covers[(name, where)] += int(match.group(2))
+    return covers
+
+
+def lcov(*words):
+    quiet = [] if "--summary" in words else ["--quiet"]
+    result = subprocess.run(["lcov"] + quiet + ["--branch-coverage", "--ignore-errors",
+                                                "unused,empty"] + list(words), cwd=ROOT, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True, errors="replace")
+    if result.returncode != 0:
+        sys.exit(f"lcov {' '.join(words)} failed:\n{result.stdout}")
+    return result.stdout
+
+
+def summary(tracefile):
+    """Hit and total lines and branches as lcov's summary gives them."""
+    text = lcov("--summary", tracefile)
+    figures = {}
+    for kind in ("lines", "branches"):
+        match = re.search(rf"^\s*{kind}\.*: (?:[\d.]+% \((\d+) of (\d+) \w+\)|no data found)",
+                          text, re.M)
+        if not match:
+            sys.exit(f"lcov --summary {tracefile}: no {kind} figure in:\n{text}")
+        figures[kind] = (int(match.group(1) or 0), int(match.group(2) or 0))
+    return figures
+
+
+def design_tracefile(merged, build_dir, rules):
+    """lcov data of the design files, with the excluded files removed."""
+    info = os.path.join(build_dir, "merged.info")
+    result = subprocess.run(["verilator_coverage", "-write-info", info, merged], cwd=ROOT,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    if result.returncode != 0 or not os.path.exists(info):
+        sys.exit("verilator_coverage -write-info failed:\n" + result.stdout)
+    design = os.path.join(build_dir, "design.info")
+    # Verilator names the files relative to the repository
+    lcov("--extract", info, "*rtl/*", "--output-file", design)
+    removed = ["*" + pattern for pattern, lines, _ in rules if not lines]
+    if removed:
+        lcov("--remove", design, *removed, "--output-file", design)
+    return design
+
+
+def units_of(tracefile):
+    units = set()
+    with open(tracefile) as handle:
+        for line in handle:
+            if line.startswith("SF:"):
+                path = line[3:].strip()
+                parts = (os.path.relpath(path, ROOT) if os.path.isabs(path) else path).split("/")
+                units.add(parts[1] if len(parts) > 2 else parts[0])
+    return sorted(units)
 
 
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
-
-
-def unit_of(path):
-    parts = path.split("/")
-    return parts[1] if len(parts) > 2 else parts[0]
-
-
-def ranges(numbers):
-    out = []
-    for number in numbers:
-        if out and number == out[-1][1] + 1:
-            out[-1][1] = number
-        else:
-            out.append([number, number])
-    return ",".join(f"{a}" if a == b else f"{a}-{b}" for a, b in out)
 
 
 def read_known_misses():
@@ -481,51 +460,28 @@ def plan_names():
     return sorted(set(re.findall(r"``((?:c|cg)_[A-Za-z0-9_.]+)``", match.group(1))))
 
 
-def report(files, covers, out, uncovered_dir):
-    units = collections.defaultdict(lambda: [0, 0, 0, 0])
-    for path, item in files.items():
-        totals = units[unit_of(path)]
-        totals[0] += item["lines"]
-        totals[1] += item["lines_hit"]
-        totals[2] += item["branches"]
-        totals[3] += item["branches_hit"]
+def report(design, covers, build_dir, out):
+    # Lines and branches per unit and for the block
     below = []
     out.append(f"{'unit':10s} {'lines':>15s} {'line %':>7s} {'branches':>15s} {'branch %':>8s}")
-    grand = [0, 0, 0, 0]
-    for unit in sorted(units):
-        lines, lines_hit, branch_total, branch_hit = units[unit]
-        grand = [a + b for a, b in zip(grand, units[unit])]
+    rows = []
+    for unit in units_of(design):
+        unit_file = os.path.join(build_dir, "units", unit + ".info")
+        os.makedirs(os.path.dirname(unit_file), exist_ok=True)
+        lcov("--extract", design, f"*rtl/{unit}/*", "--output-file", unit_file)
+        rows.append((unit, summary(unit_file)))
+    rows.append(("block", summary(design)))
+    for unit, figures in rows:
+        lines_hit, lines = figures["lines"]
+        branches_hit, branches = figures["branches"]
         line_percent = percent(lines_hit, lines)
-        branch_percent = percent(branch_hit, branch_total)
+        branch_percent = percent(branches_hit, branches)
         mark = ""
         if line_percent < TARGET or branch_percent < TARGET:
             below.append(unit)
             mark = "  below target"
         out.append(f"{unit:10s} {lines_hit:7d}/{lines:<7d} {line_percent:6.1f}% "
-                   f"{branch_hit:7d}/{branch_total:<7d} {branch_percent:7.1f}%{mark}")
-    line_percent = percent(grand[1], grand[0])
-    branch_percent = percent(grand[3], grand[2])
-    if line_percent < TARGET or branch_percent < TARGET:
-        below.append("block")
-    out.append(f"{'block':10s} {grand[1]:7d}/{grand[0]:<7d} {line_percent:6.1f}% "
-               f"{grand[3]:7d}/{grand[2]:<7d} {branch_percent:7.1f}%")
-    out.append("")
-    out.append(f"{'file':52s} {'line %':>7s} {'branch %':>8s}")
-    for path in sorted(files):
-        item = files[path]
-        out.append(f"{path:52s} {percent(item['lines_hit'], item['lines']):6.1f}% "
-                   f"{percent(item['branches_hit'], item['branches']):7.1f}%")
-
-    # Uncovered lines and branches, one file per unit
-    os.makedirs(uncovered_dir, exist_ok=True)
-    for unit in sorted(units):
-        with open(os.path.join(uncovered_dir, f"{unit}.txt"), "w") as handle:
-            for path in sorted(p for p in files if unit_of(p) == unit):
-                item = files[path]
-                if item["missed_lines"]:
-                    handle.write(f"{path} lines {ranges(item['missed_lines'])}\n")
-                for number, comment in item["missed_branches"]:
-                    handle.write(f"{path}:{number} branch {comment}\n")
+                   f"{branches_hit:7d}/{branches:<7d} {branch_percent:7.1f}%{mark}")
 
     # Cover points by name. A miss in the known-misses list is reported as known
     # and does not fail the run, as a listed known failure does not fail a test run.
@@ -552,7 +508,17 @@ def report(files, covers, out, uncovered_dir):
                 absent.append(name)
         for name in absent:
             out.append(f"    ABSENT {name}: named in the test plan, not in the coverage data")
-    return line_percent, branch_percent, below, missed, absent
+    block_lines, block_branches = rows[-1][1]["lines"], rows[-1][1]["branches"]
+    return (percent(*block_lines), percent(*block_branches), below, missed, absent)
+
+
+def html(design, build_dir):
+    folder = os.path.join(build_dir, "html")
+    result = subprocess.run(["genhtml", "--quiet", "--branch-coverage", "--ignore-errors",
+                             "unused,empty,source", "--output-directory", folder, design],
+                            cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            text=True, errors="replace")
+    return folder if result.returncode == 0 else "not written: " + result.stdout[-200:]
 
 
 # MAIN
@@ -572,23 +538,27 @@ def main():
                         help="only report on this merged data file of an earlier run")
     parser.add_argument("--skip", action="append", default=[],
                         help="leave this test out, which can only lower the figures")
+    parser.add_argument("--skip-folder", action="append", default=[],
+                        help="leave every test of this dv folder out")
     parser.add_argument("select", nargs="*")
     arguments = parser.parse_args()
     build_dir = os.path.abspath(arguments.build)
     os.makedirs(build_dir, exist_ok=True)
-    uncovered_dir = os.path.join(build_dir, "uncovered")
     started = time.time()
 
     if arguments.summarize:
         out = []
-        files, covers = summarize(read_points(arguments.summarize), read_exclusions())
-        _, _, below, missed, absent = report(files, covers, out, uncovered_dir)
+        design = design_tracefile(os.path.abspath(arguments.summarize), build_dir,
+                                  read_exclusions())
+        _, _, below, missed, absent = report(design, read_cover_points(arguments.summarize),
+                                             build_dir, out)
         print("\n".join(out))
         sys.exit(0 if not below and not missed and not absent else 1)
 
     tests = read_tests(arguments.select)
-    skipped = [test["name"] for test in tests if test["name"] in arguments.skip]
-    tests = [test for test in tests if test["name"] not in arguments.skip]
+    skipped = [test["name"] for test in tests if test["name"] in arguments.skip
+               or test["folder"] in arguments.skip_folder]
+    tests = [test for test in tests if test["name"] not in skipped]
     if not tests:
         sys.exit("no tests selected")
     known = read_known_failures()
@@ -611,11 +581,13 @@ def main():
     # Every testbench is verilated first. Its C++ build and then its tests follow,
     # the top level ahead of the units and the longest tests of the last run first,
     # all through one pool of slots.
+    # Run times of an earlier coverage run, or else of make test, order the queue
     durations_path = os.path.join(build_dir, "durations.json")
     durations = {}
-    if os.path.exists(durations_path):
-        with open(durations_path) as handle:
-            durations = json.load(handle)
+    for path in (os.path.join(ROOT, "build", "test", "durations.json"), durations_path):
+        if os.path.exists(path):
+            with open(path) as handle:
+                durations.update(json.load(handle))
     dispatcher = Dispatcher(slots)
     lock = threading.Lock()
     runs = []
@@ -698,16 +670,16 @@ def main():
                            cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     if merge.returncode != 0 or not os.path.exists(merged):
         sys.exit("merging the coverage data failed:\n" + merge.stdout)
-    subprocess.run(["verilator_coverage", "--annotate", os.path.join(build_dir, "annotated"),
-                    merged], cwd=ROOT, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
 
     # Report
     failed = [(test, verdict, log_path) for test, verdict, _, log_path, _ in results
               if verdict != "PASS"]
     unexpected = [item for item in failed if item[0]["name"] not in known]
     out.append(f"tests passing under Verilator: {len(passing)} of {len(tests)}")
+    for folder in arguments.skip_folder:
+        out.append(f"    not run, folder left out by --skip-folder: dv/{folder}")
     for name in skipped:
-        out.append(f"    not run, left out by --skip: {name}")
+        out.append(f"    not run, left out: {name}")
     for test, verdict, log_path in sorted(failed, key=lambda item: item[0]["name"]):
         reason = (last_error(log_path) if verdict == "BUILD ERROR" else run_failure(log_path))
         listed = " (known failure)" if test["name"] in known else ""
@@ -720,14 +692,15 @@ def main():
         out.append("no top-level testbench selected, so files that no unit testbench builds "
                    "are missing from the totals")
     out.append("")
-    files, covers = summarize(read_points(merged), rules)
-    line_percent, branch_percent, below, missed, absent = report(files, covers, out,
-                                                                 uncovered_dir)
+    design = design_tracefile(merged, build_dir, rules)
+    line_percent, branch_percent, below, missed, absent = report(
+        design, read_cover_points(merged), build_dir, out)
     out.append("")
     out.append(f"target {TARGET:.0f}% of lines and branches for the block and every unit: "
                f"block line {line_percent:.1f}%, branch {branch_percent:.1f}%"
                + (f", below target: {', '.join(below)}" if below else ""))
-    out.append(f"uncovered lines and branches per unit: {os.path.relpath(uncovered_dir, ROOT)}")
+    out.append(f"lcov data of the design: {os.path.relpath(design, ROOT)}, uncovered lines "
+               f"and branches: {html(design, build_dir)}")
 
     # Time spent
     merge_seconds = time.time() - merge_started
