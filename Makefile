@@ -9,7 +9,14 @@ include tools/tools.mk
 .PHONY: ci lint lint-docs test test-long elab model formal formal-ci coverage mutants mutants-ci synth synth-pnr \
   synth-check pnr eq eq-reset gate gate-pnr clean
 
-ci: lint test elab coverage formal mutants-ci
+# Lint and elaboration run side by side, as each of their steps takes one core.
+# The other targets share the cores among their own jobs.
+ci:
+	$(MAKE) -j$(JOBS) --output-sync=target lint elab
+	$(MAKE) test
+	$(MAKE) coverage
+	$(MAKE) formal
+	$(MAKE) mutants-ci
 
 # LINT
 # The documents are parsed with warnings as errors, so a table that does not
@@ -84,15 +91,27 @@ formal-ci: formal
 
 # LINE, BRANCH AND COVER-POINT COVERAGE
 # One model per testbench, shared by its tests. Builds and runs share one job
-# pool of COVERAGE_JOBS. The full skew test alone runs longer under coverage
-# than the rest of the flow, so it is left out, which can only lower the figures.
-# The receive overflow test runs the core clock below its rate and does not end
-# under Verilator (a known issue), so it is left out as well.
+# pool of COVERAGE_JOBS. Leaving a test out can only lower the figures.
+# - The floor is taken on the default build. The min and max builds read the
+#   same RTL files at other sizes, and make test runs their tests in the
+#   simulator, so they are not built for coverage.
+# - The full skew test alone runs longer under coverage than the rest of the
+#   flow.
+# - The receive overflow test runs the core clock below its rate and does not
+#   end under Verilator (a known issue).
+# - Two long runs repeat the body of a test that stays in the coverage run, at
+#   another setting: the LAN B failure with the leak audit every 1,000 cycles,
+#   and the worst decision-pipeline load with one source for both LANs. How
+#   much coverage they add alone has not been measured.
 COVERAGE_JOBS ?= $(JOBS)
+COVERAGE_SKIP_FOLDERS ?= top_min top_max
 COVERAGE_SKIP ?= top_skew_full top_regs_rx_overflow
+COVERAGE_SKIP_LONG ?= top_lan_b_fail_live_audit top_worst_rate_shared
 
 coverage:
-	$(PYTHON) dv/scripts/coverage.py --jobs $(COVERAGE_JOBS) $(COVERAGE_SKIP:%=--skip %)
+	$(PYTHON) dv/scripts/coverage.py --jobs $(COVERAGE_JOBS) \
+	  $(COVERAGE_SKIP:%=--skip %) $(COVERAGE_SKIP_LONG:%=--skip %) \
+	  $(COVERAGE_SKIP_FOLDERS:%=--skip-folder %)
 
 # SYNTHESIS AND LAYOUT (outside CI)
 synth:
