@@ -228,8 +228,12 @@ def main():
         with open(durations_path) as handle:
             durations = json.load(handle)
 
+    # Without times, a test that sets its length is taken to be long
     def expected(test):
-        return durations.get(test["name"], 120.0 if test["unit"].startswith("top") else 20.0)
+        guess = 120.0 if test["unit"].startswith("top") else 20.0
+        if any(word.startswith(("+frames=", "+max_cycles=")) for word in test["plusargs"]):
+            guess *= 4
+        return durations.get(test["name"], guess)
 
     results = []
 
