@@ -924,17 +924,28 @@ it. The other cover points of the checkers (``c_two_ports_clear_one_handle``,
 Coverage
 --------
 
-Line and branch coverage is measured in Verilator, which runs every test of
-every ``tests.list`` itself (``make coverage``). The simulator of
+Line and branch coverage is measured in Verilator, which runs the tests of
+the ``tests.list`` files itself (``make coverage``). The simulator of
 ``make test`` counts neither. ``dv/scripts/coverage.py`` builds one model per
-testbench and runs all of that testbench's tests on it. A top-level folder's
-name picks the design build, as in ``make test``: ``dv/top`` takes
-``rtl/build/default.f``, and ``dv/top_min`` and ``dv/top_max`` take
-``min.f`` and ``max.f``, each with the bound checkers. The data of the
-passing runs is merged, and the report gives lines and branches per unit
-(``rtl/<unit>/``) and for the block, and every cover point by name with its
-count. An uncovered-lines summary per unit, with the missed lines and
-branches of each file, is written to ``build/coverage/uncovered/``.
+testbench, runs all of that testbench's tests on it and merges the data of
+the passing runs with ``verilator_coverage``, which also writes it as lcov
+data. lcov then gives the lines and branches per unit (``rtl/<unit>/``) and
+for the block, and the script checks them against the floor and reports
+every cover point by name with its count. An HTML report of the uncovered
+lines and branches is written to ``build/coverage/html/``.
+
+The floor is taken on the default build (``dv/top`` with
+``rtl/build/default.f``). The min and max builds read the same RTL files at
+other sizes, and their tests run in ``make test``, so they are not built for
+coverage (``COVERAGE_SKIP_FOLDERS`` in the Makefile). The tests that the
+Makefile leaves out of the coverage run are listed there with their reasons
+(``COVERAGE_SKIP``). Leaving a test out can only lower the figures.
+
+The random-start tests (``bufmgr_random_start``, ``mac_random_start_*`` and
+``top_random_start_*``) run under Verilator with
+``+verilator+rand+reset+2`` and the test's seed, so they start from random
+values there too. Verilator draws every variable of the model, the
+testbench's included, where the simulator draws only the named module.
 
 ``make coverage`` fails when the block or any unit is under 90% of its lines
 or branches, when a cover point is missed, when a cover point named in the
@@ -943,10 +954,12 @@ not pass under Verilator. A test listed in ``dv/known_failures.list`` is
 reported but does not fail the run, and its data is left out.
 
 Only the design is counted. Testbench, checker and bind files are built
-without line and branch points (they keep their cover points), and
+without line and branch points (they keep their cover points).
 ``dv/coverage_exclusions.txt`` holds each exclusion of design lines with its
-reason. Files that only the place-and-route build reads (the macro wrappers
-of the RAMs) are not in any testbench and are not counted.
+reason. A whole file is removed from the lcov data, and a line range is
+built without coverage points, because lcov cannot remove lines by number.
+Files that only the place-and-route build reads (the macro wrappers of the
+RAMs) are not in any testbench and are not counted.
 
 The figures below come from ``make coverage`` with 8 jobs, run by
 ``.ci/run`` on a clean clone with the RTL of this tree. The two exclusions of
@@ -1738,9 +1751,10 @@ Planted faults and tests
   because it no longer occurs. Leaving a test out can only lower the
   figures.
 - ``bufmgr_random_start``, ``mac_random_start_*`` and ``top_random_start_*``
-  start from random two-state values in the simulator. Verilator does not
-  take that start, so under ``make coverage`` they start from its own
-  initial values.
+  start from random two-state values of the named module in the simulator.
+  Under ``make coverage`` Verilator draws the start of every variable of the
+  model from the test's seed, the testbench's included, because it cannot
+  limit the draw to one module.
 - The check in ``top_skew`` that some pair of copies ends in consecutive core
   cycles depends on the random stream. One more static process in ``bnl_tb``
   once changed the seeds and the check found 0 close pairs of 150, so it
