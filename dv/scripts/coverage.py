@@ -60,15 +60,10 @@ def read_tests(selection):
                 if selection and not any(word in name for word in selection):
                     continue
                 extra = fields[4:]
-                plusargs = [arg for arg in extra if arg.startswith("+")]
-                # Verilator draws every variable of the model from the seed, the
-                # testbench's included, where the simulator draws only the named module.
-                if any(arg.startswith("random_start=") for arg in extra):
-                    plusargs.append("+verilator+rand+reset+2")
                 tests.append(dict(folder=folder, name=name, file_list=file_list, top=top,
-                                  seed=seed, plusargs=plusargs,
-                                  dropped=[arg for arg in extra if not arg.startswith("+")
-                                           and not arg.startswith("random_start=")]))
+                                  seed=seed,
+                                  plusargs=[arg for arg in extra if arg.startswith("+")],
+                                  dropped=[arg for arg in extra if not arg.startswith("+")]))
     return tests
 
 
