@@ -941,12 +941,6 @@ coverage (``COVERAGE_SKIP_FOLDERS`` in the Makefile). The tests that the
 Makefile leaves out of the coverage run are listed there with their reasons
 (``COVERAGE_SKIP``). Leaving a test out can only lower the figures.
 
-The random-start tests (``bufmgr_random_start``, ``mac_random_start_*`` and
-``top_random_start_*``) run under Verilator with
-``+verilator+rand+reset+2`` and the test's seed, so they start from random
-values there too. Verilator draws every variable of the model, the
-testbench's included, where the simulator draws only the named module.
-
 ``make coverage`` fails when the block or any unit is under 90% of its lines
 or branches, when a cover point is missed, when a cover point named in the
 plan is absent from the data, and when a model does not build or a test does
@@ -1752,9 +1746,13 @@ Planted faults and tests
   figures.
 - ``bufmgr_random_start``, ``mac_random_start_*`` and ``top_random_start_*``
   start from random two-state values of the named module in the simulator.
-  Under ``make coverage`` Verilator draws the start of every variable of the
-  model from the test's seed, the testbench's included, because it cannot
-  limit the draw to one module.
+  Under ``make coverage`` they still start from Verilator's own initial
+  values. Verilator's random initialisation (``+verilator+rand+reset+2``
+  with the test's seed) cannot be limited to one module and also draws the
+  testbench's state. With it, ``bufmgr_random_start`` and
+  ``mac_random_start_resets`` passed, but ``mac_random_start_random`` failed
+  at 870 ns with "receive: frame without a first word", which has not been
+  traced to the testbench or the port. The top-level tests were not tried.
 - The check in ``top_skew`` that some pair of copies ends in consecutive core
   cycles depends on the random stream. One more static process in ``bnl_tb``
   once changed the seeds and the check found 0 close pairs of 150, so it
