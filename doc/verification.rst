@@ -1750,9 +1750,12 @@ Planted faults and tests
   values. Verilator's random initialisation (``+verilator+rand+reset+2``
   with the test's seed) cannot be limited to one module and also draws the
   testbench's state. With it, ``bufmgr_random_start`` and
-  ``mac_random_start_resets`` passed, but ``mac_random_start_random`` failed
-  at 870 ns with "receive: frame without a first word", which has not been
-  traced to the testbench or the port. The top-level tests were not tried.
+  ``mac_random_start_resets`` passed, but the MAC model of
+  ``mac_random_start_random`` failed with seeds 33 (its own, "receive: frame
+  without a first word" at 870 ns), 34 and 35 ("statistics: 301 receive
+  records for 300 frames"), and passed with seed 36 and with every seed
+  without it. Whether the port or the testbench keeps the drawn state past
+  the reset has not been traced. The top-level tests were not tried.
 - The check in ``top_skew`` that some pair of copies ends in consecutive core
   cycles depends on the random stream. One more static process in ``bnl_tb``
   once changed the seeds and the check found 0 close pairs of 150, so it
