@@ -961,7 +961,10 @@ the RAM models' unreachable zero read were added after that run and applied
 to its merged data (``coverage.py --summarize``). ``top_commit_traffic``
 failed under Verilator and is a known failure, so its data is left out. 179
 of the 182 cover points were hit, and the three missed ones are listed in
-``dv/coverage_known_misses.txt`` and under Known issues.
+``dv/coverage_known_misses.txt`` and under Known issues. That run built
+the min and max models as well and counted lines and branches in the
+script itself. The figures have not yet been measured through lcov on the
+default build alone, whose line and branch counts follow lcov's rules.
 
 ===========  =====================  =====================
 Unit         Lines                  Branches
@@ -1642,16 +1645,55 @@ the target.
 Run time of CI
 --------------
 
-``.ci/run`` on a clean clone with the RTL of this tree and an empty ``HOME``
-ran lint, test and elab in about 9 minutes and ``make coverage`` in 1,997 s
-(33 minutes) with 8 jobs, while other jobs shared the machine. That run
-stopped at coverage on ``top_commit_traffic`` (see Known issues). ``make
-formal`` took 4 to 7 minutes and ``make mutants-ci`` 16 minutes with 4 jobs, each
-measured apart on the same tree. The whole of ``make ci`` therefore takes
-about an hour on this 8-core machine, against the half hour CI aims at.
-Coverage is the target that is over, because three top-level models (the
-default, min and max builds) each compile the large testbench, and the top
-model alone took about 14 minutes to compile under that load.
+We measured ``.ci/run`` on a clean clone with an empty ``HOME``, confined
+to two cores (``taskset -c 0,1``), so that ``JOBS`` and every job count came
+to 2. The clone held the design as it stood before the drop-table numbering
+change. Its coverage script was updated to drop Verilator's random
+initialisation (see Known issues) before ``make coverage`` started.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Step of ``.ci/run`` on two cores
+     - Wall time
+     - Notes
+   * - ``make lint elab`` (side by side)
+     - 1.1 min
+     - passed
+   * - ``make test``
+     - 39.3 min
+     - 184 passed, one known failure, 4,729 s of summed test time
+   * - ``make coverage``
+     - over 25 min, not finished when this was written
+     - the testbench file of the top-level model alone (43 MB of C++ at
+       ``-O0``) compiled for over 20 minutes on one core
+
+The run did not finish within the time we had, so no figure for the whole of
+``make ci`` on two cores is given, and it is above the 100 minutes it must
+meet. ``make formal`` and ``make mutants-ci`` were not reached in it. A
+``make mutants-ci`` run with 3 jobs on a shared machine was stopped after 25
+rows, which took 954 CPU seconds. 23 were killed, M20 survived and is waived,
+and M29 was not applied, because its source file changed during the run. At
+that rate the 35 rows take about 12 minutes on two free cores, a figure that
+was not measured. No run on eight cores was measured.
+
+The changes that cut the run are these:
+
+- ``make test`` runs one simulator thread per job and shares one compiled
+  model per build through the simulator's cache, so each testbench build is
+  compiled once instead of once per test. The longest tests of an earlier
+  run start first.
+- ``make coverage`` builds the default top level only. The min and max
+  builds run in ``make test``.
+- ``make mutants-ci`` runs the tests of a row from the shortest in
+  ``make test`` up and stops at the first failure.
+- ``make lint`` and ``make elab`` run side by side.
+
+The critical path is now the coverage build of the top-level testbench.
+Verilator turns the testbench's initial block, with every test task inlined,
+into one function, which the C++ compiler cannot split. Moving the test
+bodies out of that block is the next step and has not been done.
 
 Known issues
 ------------
@@ -1768,8 +1810,8 @@ Planted faults and tests
   it failed there. Run again with a limit of 3,600 s it passed in 1,001 s
   (12,000 frames, none lost or duplicated, no eviction). On a loaded machine
   it can fail ``make test`` by time alone.
-- ``make ci`` takes about an hour, against its half-hour aim (Run time of
-  CI). Every target stays in CI.
+- ``make ci`` does not finish within 100 minutes on two cores (Run time
+  of CI). Every target stays in CI.
 - The register rules that the register tests leave unchecked are listed
   under Results above.
 
