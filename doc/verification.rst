@@ -1665,9 +1665,11 @@ initialisation (see Known issues) before ``make coverage`` started.
      - 39.3 min
      - 184 passed, one known failure, 4,729 s of summed test time
    * - ``make coverage``
-     - over 25 min, not finished when this was written
-     - the testbench file of the top-level model alone (43 MB of C++ at
-       ``-O0``) compiled for over 20 minutes on one core
+     - over 45 min, not finished
+     - the C++ build of the top-level model took 1,726 s, most of it in the
+       testbench file (43 MB of C++ at ``-O0``) on one core, and its first
+       two tests (``top_lan_a_fail_live``, ``top_lan_b_fail_live``) took
+       647 s and 652 s
 
 The run did not finish within the time we had, so no figure for the whole of
 ``make ci`` on two cores is given, and it is above the 100 minutes it must
