@@ -924,17 +924,22 @@ it. The other cover points of the checkers (``c_two_ports_clear_one_handle``,
 Coverage
 --------
 
-Line and branch coverage is measured in Verilator, which runs every test of
-every ``tests.list`` itself (``make coverage``). The simulator of
+Line and branch coverage is measured in Verilator, which runs the tests of
+the ``tests.list`` files itself (``make coverage``). The simulator of
 ``make test`` counts neither. ``dv/scripts/coverage.py`` builds one model per
-testbench and runs all of that testbench's tests on it. A top-level folder's
-name picks the design build, as in ``make test``: ``dv/top`` takes
-``rtl/build/default.f``, and ``dv/top_min`` and ``dv/top_max`` take
-``min.f`` and ``max.f``, each with the bound checkers. The data of the
-passing runs is merged, and the report gives lines and branches per unit
-(``rtl/<unit>/``) and for the block, and every cover point by name with its
-count. An uncovered-lines summary per unit, with the missed lines and
-branches of each file, is written to ``build/coverage/uncovered/``.
+testbench, runs all of that testbench's tests on it and merges the data of
+the passing runs with ``verilator_coverage``, which also writes it as lcov
+data. lcov then gives the lines and branches per unit (``rtl/<unit>/``) and
+for the block, and the script checks them against the floor and reports
+every cover point by name with its count. An HTML report of the uncovered
+lines and branches is written to ``build/coverage/html/``.
+
+The floor is taken on the default build (``dv/top`` with
+``rtl/build/default.f``). The min and max builds read the same RTL files at
+other sizes, and their tests run in ``make test``, so they are not built for
+coverage (``COVERAGE_SKIP_FOLDERS`` in the Makefile). The tests that the
+Makefile leaves out of the coverage run are listed there with their reasons
+(``COVERAGE_SKIP``). Leaving a test out can only lower the figures.
 
 ``make coverage`` fails when the block or any unit is under 90% of its lines
 or branches, when a cover point is missed, when a cover point named in the
@@ -943,10 +948,12 @@ not pass under Verilator. A test listed in ``dv/known_failures.list`` is
 reported but does not fail the run, and its data is left out.
 
 Only the design is counted. Testbench, checker and bind files are built
-without line and branch points (they keep their cover points), and
+without line and branch points (they keep their cover points).
 ``dv/coverage_exclusions.txt`` holds each exclusion of design lines with its
-reason. Files that only the place-and-route build reads (the macro wrappers
-of the RAMs) are not in any testbench and are not counted.
+reason. A whole file is removed from the lcov data, and a line range is
+built without coverage points, because lcov cannot remove lines by number.
+Files that only the place-and-route build reads (the macro wrappers of the
+RAMs) are not in any testbench and are not counted.
 
 The figures below come from ``make coverage`` with 8 jobs, run by
 ``.ci/run`` on a clean clone with the RTL of this tree. The two exclusions of
@@ -954,7 +961,10 @@ the RAM models' unreachable zero read were added after that run and applied
 to its merged data (``coverage.py --summarize``). ``top_commit_traffic``
 failed under Verilator and is a known failure, so its data is left out. 179
 of the 182 cover points were hit, and the three missed ones are listed in
-``dv/coverage_known_misses.txt`` and under Known issues.
+``dv/coverage_known_misses.txt`` and under Known issues. That run built
+the min and max models as well and counted lines and branches in the
+script itself. The figures have not yet been measured through lcov on the
+default build alone, whose line and branch counts follow lcov's rules.
 
 ===========  =====================  =====================
 Unit         Lines                  Branches
@@ -1635,16 +1645,57 @@ the target.
 Run time of CI
 --------------
 
-``.ci/run`` on a clean clone with the RTL of this tree and an empty ``HOME``
-ran lint, test and elab in about 9 minutes and ``make coverage`` in 1,997 s
-(33 minutes) with 8 jobs, while other jobs shared the machine. That run
-stopped at coverage on ``top_commit_traffic`` (see Known issues). ``make
-formal`` took 4 to 7 minutes and ``make mutants-ci`` 16 minutes with 4 jobs, each
-measured apart on the same tree. The whole of ``make ci`` therefore takes
-about an hour on this 8-core machine, against the half hour CI aims at.
-Coverage is the target that is over, because three top-level models (the
-default, min and max builds) each compile the large testbench, and the top
-model alone took about 14 minutes to compile under that load.
+We measured ``.ci/run`` on a clean clone with an empty ``HOME``, confined
+to two cores (``taskset -c 0,1``), so that ``JOBS`` and every job count came
+to 2. The clone held the design as it stood before the drop-table numbering
+change. Its coverage script was updated to drop Verilator's random
+initialisation (see Known issues) before ``make coverage`` started.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Step of ``.ci/run`` on two cores
+     - Wall time
+     - Notes
+   * - ``make lint elab`` (side by side)
+     - 1.1 min
+     - passed
+   * - ``make test``
+     - 39.3 min
+     - 184 passed, one known failure, 4,729 s of summed test time
+   * - ``make coverage``
+     - over 45 min, not finished
+     - the C++ build of the top-level model took 1,726 s, most of it in the
+       testbench file (43 MB of C++ at ``-O0``) on one core, and its first
+       two tests (``top_lan_a_fail_live``, ``top_lan_b_fail_live``) took
+       647 s and 652 s
+
+The run did not finish within the time we had, so no figure for the whole of
+``make ci`` on two cores is given, and it is above the 100 minutes it must
+meet. ``make formal`` and ``make mutants-ci`` were not reached in it. A
+``make mutants-ci`` run with 3 jobs on a shared machine was stopped after 25
+rows, which took 954 CPU seconds. 23 were killed, M20 survived and is waived,
+and M29 was not applied, because its source file changed during the run. At
+that rate the 35 rows take about 12 minutes on two free cores, a figure that
+was not measured. No run on eight cores was measured.
+
+The changes that cut the run are these:
+
+- ``make test`` runs one simulator thread per job and shares one compiled
+  model per build through the simulator's cache, so each testbench build is
+  compiled once instead of once per test. The longest tests of an earlier
+  run start first.
+- ``make coverage`` builds the default top level only. The min and max
+  builds run in ``make test``.
+- ``make mutants-ci`` runs the tests of a row from the shortest in
+  ``make test`` up and stops at the first failure.
+- ``make lint`` and ``make elab`` run side by side.
+
+The critical path is now the coverage build of the top-level testbench.
+Verilator turns the testbench's initial block, with every test task inlined,
+into one function, which the C++ compiler cannot split. Moving the test
+bodies out of that block is the next step and has not been done.
 
 Known issues
 ------------
@@ -1738,9 +1789,17 @@ Planted faults and tests
   because it no longer occurs. Leaving a test out can only lower the
   figures.
 - ``bufmgr_random_start``, ``mac_random_start_*`` and ``top_random_start_*``
-  start from random two-state values in the simulator. Verilator does not
-  take that start, so under ``make coverage`` they start from its own
-  initial values.
+  start from random two-state values of the named module in the simulator.
+  Under ``make coverage`` they still start from Verilator's own initial
+  values. Verilator's random initialisation (``+verilator+rand+reset+2``
+  with the test's seed) cannot be limited to one module and also draws the
+  testbench's state. With it, ``bufmgr_random_start`` and
+  ``mac_random_start_resets`` passed, but the MAC model of
+  ``mac_random_start_random`` failed with seeds 33 (its own, "receive: frame
+  without a first word" at 870 ns), 34 and 35 ("statistics: 301 receive
+  records for 300 frames"), and passed with seed 36 and with every seed
+  without it. Whether the port or the testbench keeps the drawn state past
+  the reset has not been traced. The top-level tests were not tried.
 - The check in ``top_skew`` that some pair of copies ends in consecutive core
   cycles depends on the random stream. One more static process in ``bnl_tb``
   once changed the seeds and the check found 0 close pairs of 150, so it
@@ -1753,8 +1812,8 @@ Planted faults and tests
   it failed there. Run again with a limit of 3,600 s it passed in 1,001 s
   (12,000 frames, none lost or duplicated, no eviction). On a loaded machine
   it can fail ``make test`` by time alone.
-- ``make ci`` takes about an hour, against its half-hour aim (Run time of
-  CI). Every target stays in CI.
+- ``make ci`` does not finish within 100 minutes on two cores (Run time
+  of CI). Every target stays in CI.
 - The register rules that the register tests leave unchecked are listed
   under Results above.
 
