@@ -97,15 +97,13 @@ formal-ci: formal
 #   simulator, so they are not built for coverage.
 # - The full skew test alone runs longer under coverage than the rest of the
 #   flow.
-# - The receive overflow test runs the core clock below its rate and does not
-#   end under Verilator (a known issue).
 # - Two long runs repeat the body of a test that stays in the coverage run, at
 #   another setting: the LAN B failure with the leak audit every 1,000 cycles,
 #   and the worst decision-pipeline load with one source for both LANs. How
 #   much coverage they add alone has not been measured.
 COVERAGE_JOBS ?= $(JOBS)
 COVERAGE_SKIP_FOLDERS ?= top_min top_max
-COVERAGE_SKIP ?= top_skew_full top_regs_rx_overflow
+COVERAGE_SKIP ?= top_skew_full
 COVERAGE_SKIP_LONG ?= top_lan_b_fail_live_audit top_worst_rate_shared
 
 coverage:
