@@ -1779,15 +1779,12 @@ Planted faults and tests
   103. It has not yet been run under Verilator with that model, so it stays
   in ``dv/known_failures.list`` and its coverage data is left out.
 - ``RX_OVERFLOW`` is reached only with the core clock below its specified
-  rate (``top_regs_rx_overflow``, 3.0 ns). Under Verilator that test did not
-  end at commit 790d2fb (the cycle watchdog fired after 4,000,001 core cycles
-  in its drain step), so ``make coverage`` leaves it out, as it leaves out
-  ``top_skew_full`` for its run time (``COVERAGE_SKIP``). On this tree the
-  coverage model of the default build runs it to a pass with seed 74, the
-  seed of its line, in 464 µs of simulated time (270 s of wall time on a
-  shared machine), and with seed 75 as well. The hang was not traced,
-  because it no longer occurs. Leaving a test out can only lower the
-  figures.
+  rate (``top_regs_rx_overflow``, 3.0 ns). Under Verilator that test once
+  did not end (the cycle watchdog fired after 4,000,001 core cycles in its
+  drain step). On this tree the coverage model of the default build runs it
+  to a pass with seed 74, the seed of its line, and with seed 75, so
+  ``make coverage`` runs it again. The earlier hang was not traced, because
+  it no longer occurs.
 - ``bufmgr_random_start``, ``mac_random_start_*`` and ``top_random_start_*``
   start from random two-state values of the named module in the simulator.
   Under ``make coverage`` they still start from Verilator's own initial
