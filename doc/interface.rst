@@ -644,6 +644,15 @@ loaded classes below it with equal weights share the LAN equally, so a
 class offered more than its share is refused as well once its queue
 reaches its threshold.
 
+A port that has frames queued keeps sending them. They follow each other
+with the gaps given under `Transmit`_, and the average gap over N
+back-to-back frames is at most 12 + 3/N bytes. At most four frames of a port
+are past its queues at a time, counting each frame from the moment its
+reader takes it until it has been sent whole. A frame from an XGMII port is
+admitted or refused within 96 port cycles of its last word at the receive
+pins. With these figures, the line rate and the thresholds, the number of
+refusals at an oversubscribed port can be bounded from both sides.
+
 A refused destination is counted in ``MIB_ADMIT_DROP_CLASS0 + c`` of port
 *d*, including refusals because the port's link is down. A frame that no
 destination admits is released at once. A LAN copy discarded as a duplicate

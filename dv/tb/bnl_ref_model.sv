@@ -22,8 +22,7 @@ package bnl_ref_model;
   localparam int WireOverhead = 20;  // preamble, delimiter and the 12-byte average gap
   localparam real ClockTolerance = 100.0e-6;
   localparam realtime LateAdmission = 96 * 6.4;  // ns from last word in to admission
-  localparam int FramesPastQueues = 4;  // reader, prefetch, editor and transmit FIFO
-  localparam int FramesPerHigherClass = 2;  // waiting in each class served first
+  localparam int FramesPastQueues = 4;  // taken by the reader and not yet sent whole
 
   typedef struct {
     int min_count;
@@ -551,15 +550,22 @@ package bnl_ref_model;
     // OVERSUBSCRIBED LAN
     // Frames of one wire length offered to a LAN faster than its line rate,
     // from the start of its first frame (first_out) until the last one is in
-    // (last_in). The LAN sends back to back at the line rate once two frames
-    // have gone, and every frame it admitted and has not yet sent waits in the
-    // queue of the lowest class (up to its threshold in frames of
-    // cells_per_frame cells), in a higher class or past the queues. The last
-    // admission may come LateAdmission after the last word. The refusals
-    // then lie in the range returned.
+    // (last_in). The bounds follow from the admission rules of the interface
+    // note. A port with frames queued sends back to back, at an average gap
+    // of 12 bytes give or take 3/N, so with the clock tolerance it sends
+    // between window / frame_time frames, less the frames cut at either end
+    // of the window, and (window + LateAdmission) / frame_time frames, plus
+    // the one in progress. Every frame sent in the window was admitted, which
+    // gives the most refusals. Every admitted frame was sent by the last
+    // admission, which comes at most LateAdmission after last_in, or was still
+    // held then: in the lowest class up to its threshold in frames of
+    // cells_per_frame cells, in each loaded higher class up to
+    // frames_per_higher_class, and past the queues up to FramesPastQueues.
+    // That gives the fewest refusals.
     function void oversubscribed_drops(int offered, realtime first_out, realtime last_in,
                                        int wire_bytes, int lowest_threshold, int cells_per_frame,
-                                       int higher_classes, output int low, output int high);
+                                       int higher_classes, int frames_per_higher_class,
+                                       output int low, output int high);
       realtime frame_time;
       realtime window;
       int sent_min;
@@ -569,7 +575,7 @@ package bnl_ref_model;
       window = last_in - first_out;
       sent_min = int'($floor(window * (1.0 - ClockTolerance) / frame_time)) - 2;
       sent_max = int'($ceil((window + LateAdmission) * (1.0 + ClockTolerance) / frame_time)) + 1;
-      queued_max = lowest_threshold / cells_per_frame + FramesPerHigherClass * higher_classes +
+      queued_max = lowest_threshold / cells_per_frame + frames_per_higher_class * higher_classes +
           FramesPastQueues;
       high = offered - sent_min;
       low = offered - sent_max - queued_max;

@@ -278,6 +278,8 @@ task automatic test_oversubscribed();
   int higher_classes;
   realtime last_in;
   realtime frame_time;
+  realtime class_interval;
+  int per_higher_class;
   int wait_bound;
   longint start;
   logic [31:0] boundary;
@@ -343,11 +345,16 @@ task automatic test_oversubscribed();
     if (c > 0 && offered[c] > 0) higher_classes++;
   end
 
-  // A frame above the lowest class waits at most for the admission, the
-  // frame on the wire, the frames past the queues and those of the classes
-  // above it.
+  // Under strict priority a frame of a higher class is taken by the reader
+  // once the frames past the queues have room, so it waits at most
+  // FramesPastQueues + 1 frame times after its admission. Each higher class
+  // is offered one interlink frame in three, so its queue holds no more than
+  // the frames that arrive in that wait. A frame above the lowest class then
+  // waits at most for the admission, that wait and the classes above it.
+  class_interval = real'($size(pcps)) * realtime'(64 + WireOverhead) * ByteTime;
+  per_higher_class = int'($ceil(real'(FramesPastQueues + 1) * frame_time / class_interval));
   wait_bound = int'($ceil(LateAdmission / frame_time)) + 1 + FramesPastQueues +
-      FramesPerHigherClass * higher_classes;
+      per_higher_class * higher_classes;
 
   for (int p = 0; p < 2; p++) begin
     xgmii_item log[$];
@@ -399,7 +406,7 @@ task automatic test_oversubscribed();
 
     // refusals against the line rate
     model.oversubscribed_drops(offered_total, first_out, last_in, LanWireBytes, LowestThreshold, 1,
-                               higher_classes, low, high);
+                               higher_classes, per_higher_class, low, high);
     $display("BNL_MEASURE %s_lowest_class_drops=%0d range=%0d..%0d offered=%0d",
              p == 0 ? "lan_a" : "lan_b", offered[0] - delivered[0], low, high, offered_total);
     if (offered[0] - delivered[0] < low || offered[0] - delivered[0] > high) begin
