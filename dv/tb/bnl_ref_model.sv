@@ -64,6 +64,8 @@ package bnl_ref_model;
     longint other_lan_discards = 0;
     int out_of_window = 0;
     int discards = 0;
+    int passed_copies[logic [63:0]];  // copies of each trailered frame that passed discard
+    int rule_duplicates = 0;  // frames the rules themselves let through twice
     bit check_counters = 1;
     bit evictions_possible = 0;  // the box may have evicted the entry a copy hits here
     longint mib_low[int];  // counters the box must show at least
@@ -278,6 +280,10 @@ package bnl_ref_model;
         nodes[source] = node;
       end
       entry_key = {source, extended};
+      if (verbose) begin
+        $display("model: port %0d source %h seq %0d extended %0d:%0d", port, source, seq,
+                 extended[23:16], extended[15:0]);
+      end
       if (drop_table.exists(entry_key)) begin
         if (drop_table[entry_key] != port) begin
           // copies that end close together may reach the table in either
@@ -347,6 +353,16 @@ package bnl_ref_model;
           // a reset may have cleared the entry that discards this copy
           if (tolerant) expect_outputs(out, digest_value, 1, has_trailer);
           return;
+        end
+        if (passed_copies.exists(digest_value)) begin
+          passed_copies[digest_value]++;
+          if (!tolerant && !evictions_possible) begin
+            rule_duplicates++;
+            $display("model: both copies numbered apart and delivered: %s",
+                     description[digest_value]);
+          end
+        end else begin
+          passed_copies[digest_value] = 1;
         end
       end
       expect_outputs(out, digest_value, tolerant, has_trailer);

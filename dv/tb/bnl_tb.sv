@@ -1361,6 +1361,7 @@ module bnl_tb;
   `include "bnl_tb_gaps.svh"
   `include "bnl_tb_regs.svh"
   `include "bnl_tb_tags.svh"
+  `include "bnl_tb_losses.svh"
 
   task automatic run_test(string name);
     case (name)
@@ -1445,6 +1446,8 @@ module bnl_tb;
       "top_regs_flush_held_host": test_regs_flush_held_host();
       "top_table_ops": test_table_ops();
       "top_trailer_tags": test_trailer_tags();
+      "top_both_lose": test_both_lose();
+      "top_host_phase": test_host_phase();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
