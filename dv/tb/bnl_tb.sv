@@ -780,6 +780,97 @@ module bnl_tb;
     end
   endtask
 
+  // COPIES LINED UP IN CONSECUTIVE CORE CYCLES
+  // Each pair is released from idle on both LANs together, at a moment
+  // chosen so that the two LAN clock edges that start the copies lie less
+  // than a core period apart. Both copies then end at such edges, and their
+  // records reach the decision pipeline in the same or consecutive core
+  // cycles. The LAN clocks differ by 70 ppm, so their phase slides through a
+  // port period in about 90 us, and while it leaves the edges too far apart
+  // the test waits. A pair counts as lined up when the measured ends lie
+  // within a core period, and each such pair must reach the interlink once.
+  function automatic bit close_copies(logic [63:0] digest_value);
+    realtime apart;
+    if (!copy_end[0].exists(digest_value) || !copy_end[1].exists(digest_value)) return 0;
+    apart = copy_end[0][digest_value] - copy_end[1][digest_value];
+    return apart < CorePeriod && apart > -CorePeriod;
+  endfunction
+
+  task automatic line_up_pairs(int wanted);
+    localparam realtime Retry = 2000.0;
+    int lined;
+    int released;
+    int resolved;
+    int waits;
+    logic [63:0] released_keys[$];
+    realtime closest;
+    closest = 1.0e9;
+    lined = 0;
+    released = 0;
+    waits = 0;
+    track_pairs = 1;
+    while (lined < wanted && released < 20 * wanted && waits < 200) begin
+      realtime edge_a;
+      realtime phase;
+      realtime offset;
+      byte_q_t stored;
+      logic [63:0] digest_value;
+      logic [15:0] seq;
+
+      // phase of the LAN B clock against LAN A, and the release point
+      @(posedge lan_a_clk);
+      edge_a = $realtime;
+      @(posedge lan_b_clk);
+      phase = $realtime - edge_a;
+      offset = phase <= PortPeriod / 2 ? phase : phase - PortPeriod;
+      if (offset > 0.75 * CorePeriod || offset < -0.75 * CorePeriod) begin
+        waits++;
+        #(Retry);
+        continue;
+      end
+      if (phase > PortPeriod / 2) @(posedge lan_a_clk);
+      #(0.1);
+
+      seq = next_seq.exists(3) ? next_seq[3] : 16'd0;
+      next_seq[3] = seq + 16'd1;
+      stored = new_frame(dan_mac(3), 64 + 8 * (released % 4) - FcsBytes - Trailer);
+      digest_value = model.key(pad60(stored));
+      push_port(0, new_item(with_fcs(add_trailer(stored, seq, 4'hA))));
+      push_port(1, new_item(with_fcs(add_trailer(stored, seq, 4'hB))));
+      released++;
+      released_keys.push_back(digest_value);
+      while (!(lan_a_in.idle() && lan_b_in.idle())) @(posedge clk_core);
+
+      // the model feed takes each copy at the next edge of its LAN clock
+      repeat (2) @(posedge lan_a_clk);
+      repeat (2) @(posedge lan_b_clk);
+      if (close_copies(digest_value)) lined++;
+      if (copy_end[0].exists(digest_value) && copy_end[1].exists(digest_value)) begin
+        realtime apart;
+        apart = copy_end[1][digest_value] - copy_end[0][digest_value];
+        if (apart < closest && apart > -closest) closest = apart < 0 ? -apart : apart;
+      end
+    end
+    track_pairs = 0;
+    drain();
+
+    resolved = 0;
+    foreach (released_keys[i]) begin
+      if (close_copies(released_keys[i]) && model.expected[PortInterlink].exists(released_keys[i])
+          && model.expected[PortInterlink][released_keys[i]].got == 1) begin
+        resolved++;
+      end
+    end
+    $display("BNL_INFO %0d pairs released, %0d lined up within a core period, %0d resolved once",
+             released, lined, resolved);
+    $display("BNL_INFO closest copy ends %.2f ns apart", closest);
+    if (lined < wanted) tb_fail($sformatf("only %0d of %0d pairs lined up", lined, wanted));
+    if (resolved != lined) begin
+      tb_fail($sformatf("%0d of %0d lined-up pairs reached the interlink other than once",
+                        lined - resolved, lined));
+    end
+  endtask
+
   // SKEW, BOTH DIRECTIONS, CONSECUTIVE CYCLES AND A LOSSY LAN
   task automatic test_skew();
     longint start;
@@ -799,30 +890,8 @@ module bnl_tb;
     lan_a_in.paused = 0;
     drain();
 
-    // both copies complete within a core cycle or two of each other
-    track_pairs = 1;
-    for (int i = 0; i < 150; i++) void'(push_pair(3, 64 + 8 * (i % 4)));
-    drain();
-    track_pairs = 0;
-    begin
-      int close_pairs;
-      logic [63:0] digest_value;
-      realtime apart;
-      close_pairs = 0;
-      if (copy_end[0].first(digest_value)) begin
-        do begin
-          if (copy_end[1].exists(digest_value)) begin
-            apart = copy_end[0][digest_value] - copy_end[1][digest_value];
-            if (apart < 0) apart = -apart;
-            if (apart < 2 * CorePeriod) close_pairs++;
-          end
-        end while (copy_end[0].next(
-            digest_value
-        ));
-      end
-      $display("BNL_INFO %0d of 150 pairs ended within two core cycles of each other", close_pairs);
-      if (close_pairs == 0) tb_fail("no pair of copies ended in consecutive core cycles");
-    end
+    // copies lined up one pair at a time
+    line_up_pairs(40);
 
     // LAN B loses frames, LAN A corrupts some
     for (int i = 0; i < 300; i++) begin
