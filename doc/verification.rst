@@ -285,8 +285,12 @@ default build are listed in ``dv/top/tests.list``.
      - Traffic through MACs, buffer, discard and editor in each direction,
        every frame accounted for by the model.
    * - ``top_skew``
-     - Skew with either LAN leading, copies that end in consecutive core
-       cycles, and a lossy LAN.
+     - Skew with either LAN leading, a lossy LAN, and 40 pairs lined up on
+       purpose. Each such pair is released on both LANs together when the
+       two LAN clock edges that start the copies lie within three quarters
+       of a core period, so both copies end within a core period of each
+       other. The test counts the pairs whose measured ends lie that close,
+       requires 40 of them and requires each to reach the interlink once.
    * - ``top_skew_line_rate``, ``top_skew_random``, ``top_skew_full``
      - Both LANs at line rate with 4,000 frames of skew (64-byte frames),
        64 to 1,522-byte frames with a skew of 300, and 12,000 frames of 64 to
@@ -312,6 +316,18 @@ default build are listed in ``dv/top/tests.list``.
        ``IRQ_LINK_CHANGE``, and remote fault must be sent back.
    * - ``top_no_trailer``
      - Frames without a valid trailer, size mismatches and wrong-LAN frames.
+   * - ``top_both_lose``, ``top_both_lose_window_1``
+     - Three DANs send 128-byte frames round robin on both LANs, and each
+       copy is lost on the wire with a chance of 1 % on each LAN. One LAN
+       leads by seven frames and the other runs half a frame period behind,
+       so the model sees the copies in the box's order. One node wraps, and
+       another jumps by half the sequence space while holding no drop entry,
+       with the leading LAN changing at the jump. ``SEQ_WINDOW`` is at its
+       reset value in the first test and 1 in the second. No duplicate may
+       reach the interlink unless evictions or invalidations count it, the
+       model's discard rules may not number the two copies of a frame apart,
+       and every counter, ``MIB_OUT_OF_WINDOW`` included, must match the
+       model.
    * - ``top_seq_wrap``, ``top_seq_restart``, ``top_late_copy``
      - One wrap with loss on LAN B, a node restarting its sequence, and one
        late out-of-window copy while LAN A leads by 4,000 frames.
@@ -342,6 +358,16 @@ default build are listed in ``dv/top/tests.list``.
        lost or duplicated and no ingress overflow counted. The LANs are oversubscribed, so each frame
        missing there must be an admission refusal. Every counter must match
        the model, and the record rate is printed.
+   * - ``top_host_phase``
+     - One DAN on both LANs and one SAN on the interlink at line rate in
+       64-byte frames, and the host sending 20-byte frames with the SAN's
+       source address, back to back. In each step the host stream starts a
+       given number of core cycles after a LAN A frame end and runs for 150
+       LAN A frames. The first step measures the host frame period, and the
+       steps then move the start by one core cycle until they cover that
+       period. No port may count ``MIB_RX_OVERFLOW``, the interlink must get
+       every LAN frame, each frame missing on a LAN must be an admission
+       refusal, and the host's rate is printed.
    * - ``top_line_rate``, ``top_latency``
      - Back-to-back minimum frames on all three ports, and the unloaded
        LAN-to-interlink latency of a 64-byte frame against 96 port cycles,
@@ -652,14 +678,15 @@ bytes, which is 90 byte times (72 ns) with the preamble and the 12-byte
 average gap. We take the window from the start of the LAN's first frame to
 the last word of the last frame offered at the pins.
 
-- The LAN sends back to back at line rate within 100 ppm, less two frames
-  while its queue first forms, so over the window it sends between
+- The LAN sends back to back at line rate within 100 ppm, as the admission
+  rules of the interface note require of a port with frames queued, less
+  two frames cut at the ends of the window, so over the window it sends between
   ``sent_min`` and ``sent_max`` frames. ``sent_max`` also counts the
   96 port cycles by which the last admission may follow the last word.
 - An admitted frame not yet sent at the end of the window waits in the
   lowest class (at most its threshold, 64 cells of one frame each), in a
-  loaded class above it (two frames each) or past the queues (four frames:
-  reader, prefetch, editor and transmit FIFO).
+  loaded class above it (two frames each, derived below) or past the queues
+  (the four frames that the interface note allows).
 - The refusals must lie between offered − ``sent_max`` − queued and
   offered − ``sent_min``.
 
@@ -667,8 +694,13 @@ A frame above the lowest class may wait no longer than the admission, the
 frame on the wire, the four frames past the queues and two frames for each
 loaded class above the lowest (18 frame times with eight classes, 16 with
 two). A frame of the lowest class must be seen to wait at least twice that,
-or the test has not built the backlog it needs. The allowances of two and four
-frames are the model's own and are not stated by the interface note.
+or the test has not built the backlog it needs. The allowance of two frames
+per higher class is derived in the testbench. Under strict priority such a
+frame waits at most five frame times (72 ns each) after its admission, and
+its class is offered one interlink frame in three (every 201.6 ns), so no
+more than two of its frames arrive in that wait. The four frames past the
+queues, the 96-port-cycle admission bound and the largest average gap of a
+busy port are stated under Admission in the interface note.
 
 Long runs
 ~~~~~~~~~
