@@ -50,10 +50,13 @@ package bnl_ref_model;
 
     // STATE
     typedef struct {
-      logic [15:0] highest;
+      logic [15:0] highest;  // modular maximum of the numbers seen
       logic [7:0] wrap;
+      logic [15:0] base;  // window base, for counting only
       int run[2];  // agreeing out-of-window frames so far, per receiving LAN
-      logic [23:0] candidate[2];  // extended number each run would move to
+      logic [15:0] candidate[2];  // number each run would move the base to
+      bit kept_valid[2];  // latest frame behind the highest, per receiving LAN
+      logic [15:0] kept[2];
     } node_t;
     typedef logic [71:0] drop_key_t;
 
@@ -237,43 +240,63 @@ package bnl_ref_model;
     endfunction
 
     // Returns 1 when this copy goes on, 0 when the drop table discards it.
+    // Numbering follows the node's highest alone, and the window with its
+    // runs only counts out-of-window frames.
     function bit discard_pass(int port, mac_t source, logic [15:0] seq);
       node_t node;
       logic [23:0] extended;
       drop_key_t entry_key;
+      int lan;
+      int other;
+      lan = port == PortLanA ? 0 : 1;
+      other = 1 - lan;
       if (!nodes.exists(source)) begin
-        nodes[source] = '{highest: seq, wrap: 8'd0, run: '{0, 0}, candidate: '{24'd0, 24'd0}};
+        nodes[source] = '{
+            highest: seq,
+            wrap: 8'd0,
+            base: seq,
+            run: '{0, 0},
+            candidate: '{16'd0, 16'd0},
+            kept_valid: '{0, 0},
+            kept: '{16'd0, 16'd0}
+        };
         extended = {8'd0, seq};
       end else begin
         node = nodes[source];
-        if (near(seq, node.highest)) begin
+
+        // extended number
+        if (ahead(seq, node.highest) || seq == node.highest) begin
+          if (node.kept_valid[other] &&
+              int'(16'(node.kept[other] - seq)) < 32768 - seq_window) begin
+            {node.wrap, node.highest} = extend(node.wrap, node.highest, node.kept[other]);
+            extended = extend(node.wrap, node.highest, seq);
+          end else begin
+            extended = extend(node.wrap, node.highest, seq);
+            {node.wrap, node.highest} = extended;
+          end
+          node.kept_valid = '{0, 0};
+        end else begin
           extended = extend(node.wrap, node.highest, seq);
-          if (ahead(seq, node.highest)) {node.wrap, node.highest} = extended;
+          node.kept_valid[lan] = 1;
+          node.kept[lan] = seq;
+        end
+
+        // window and resynchronization runs
+        if (near(seq, node.base)) begin
+          if (ahead(seq, node.base)) node.base = seq;
           node.run = '{0, 0};
         end else begin
-          // each receiving LAN keeps its own run, and a run of four
-          // agreeing frames moves the node's numbering
-          int lan;
-          int other;
-          lan = port == PortLanA ? 0 : 1;
-          other = 1 - lan;
           out_of_window++;
           count(box_mib(MIB_OUT_OF_WINDOW));
-          if (node.run[lan] > 0 && near(seq, node.candidate[lan][15:0])) begin
-            extended = extend(node.candidate[lan][23:16], node.candidate[lan][15:0], seq);
+          if (node.run[lan] > 0 && near(seq, node.candidate[lan])) begin
             node.run[lan]++;
-            if (ahead(seq, node.candidate[lan][15:0])) node.candidate[lan] = extended;
+            if (ahead(seq, node.candidate[lan])) node.candidate[lan] = seq;
           end else begin
-            if (node.run[other] > 0 && near(seq, node.candidate[other][15:0])) begin
-              extended = extend(node.candidate[other][23:16], node.candidate[other][15:0], seq);
-            end else begin
-              extended = extend(node.wrap, node.highest, seq);
-            end
             node.run[lan] = 1;
-            node.candidate[lan] = extended;
+            node.candidate[lan] = seq;
           end
           if (node.run[lan] == 4) begin
-            {node.wrap, node.highest} = node.candidate[lan];
+            node.base = node.candidate[lan];
             node.run = '{0, 0};
           end
         end
