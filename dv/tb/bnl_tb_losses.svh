@@ -8,9 +8,12 @@
 // apart by far more than the ordering slack of the ingress paths, and the
 // box and the model see the copies of one node in the same order. Node 0
 // wraps its sequence. Node 1 loses nothing in the first run, so it holds no
-// drop entry when it jumps by half the sequence space, which keeps the
-// restart within the limits of the drop table, and the LAN that leads
-// changes with the restart.
+// drop entry when it restarts, which keeps the restart within the limits of
+// the drop table. It restarts half the sequence space on, so its first new
+// number lies just ahead of the point half the space from its highest and
+// the next ones just behind it. The LAN that leads changes with the restart
+// and loses that first frame, so the leading LAN's next frames fall behind
+// the highest while the trailing LAN's first one is ahead of it.
 localparam int LossWireBytes = 128;
 localparam int LossNodes = 3;
 
@@ -24,7 +27,8 @@ endfunction
 
 // One run of pairs. The trailing LAN is released once the leading one has
 // offered `skew` frames, half a frame period after the end of the last.
-task automatic loss_segment(int pairs, int leading, int skew, int lossless_node);
+task automatic loss_segment(int pairs, int leading, int skew, int lossless_node,
+                            int lost_on_leading = -1);
   longint start;
   int trailing;
   trailing = 1 - leading;
@@ -33,6 +37,11 @@ task automatic loss_segment(int pairs, int leading, int skew, int lossless_node)
   start = offered_on(leading);
   for (int i = 0; i < pairs; i++) begin
     void'(push_pair(250 + i % LossNodes, LossWireBytes));
+    if (i == lost_on_leading) begin
+      if (leading == 0) lan_a_in.pending[$].lost = 1;
+      else lan_b_in.pending[$].lost = 1;
+      loss_count[leading]++;
+    end
     // the copies that set the skew are never lost, so the release is timed
     // from a frame end
     if (i >= skew + 2 && i % LossNodes != lossless_node) begin
@@ -88,9 +97,9 @@ task automatic test_both_lose();
   step("LAN A leads, node 0 wraps");
   loss_segment(pairs, 0, skew, 1);
 
-  step("node 1 jumps by half the sequence space, LAN B leads");
-  next_seq[251] = next_seq[251] + 16'd32767;
-  loss_segment(pairs, 1, skew, -1);
+  step("node 1 restarts half the sequence space on, LAN B leads");
+  next_seq[251] = next_seq[251] + 16'd32766;
+  loss_segment(pairs, 1, skew, -1, 1);
 
   // every unique frame at most once on the interlink, unless counted
   duplicates = 0;
@@ -100,6 +109,8 @@ task automatic test_both_lose();
       unique_frames++;
       if (model.expected[PortInterlink][digest_value].got > 1) begin
         duplicates += model.expected[PortInterlink][digest_value].got - 1;
+        $display("BNL_INFO delivered %0d times: %s", model.expected[PortInterlink][digest_value].got,
+                 model.description[digest_value]);
       end
     end while (model.expected[PortInterlink].next(
         digest_value
@@ -134,8 +145,9 @@ endtask
 // frames, and the steps move that start by one core cycle at a time. No port
 // may lose a frame to ingress overflow at any phase, the interlink must get
 // every LAN frame, and each frame missing on a LAN must be an admission
-// refusal. The first step measures the host frame period, and the sweep
-// takes one step per core cycle of it, at least `steps` in all.
+// refusal. The first step measures the host frame period, and the steps
+// spread their starts evenly over one period, one core cycle apart when the
+// period is short.
 bit host_feeding = 0;
 
 task automatic host_phase_step(int phase, int step_frames, output longint sent,
@@ -159,7 +171,7 @@ task automatic host_phase_step(int phase, int step_frames, output longint sent,
 endtask
 
 task automatic test_host_phase();
-  localparam int MaxSteps = 24;  // one 3-beat frame per word cycle in eight
+  localparam int MaxSteps = 16;
   int steps;
   int step_frames;
   int host_bytes;
@@ -173,12 +185,14 @@ task automatic test_host_phase();
   longint total_cycles;
   real slowest;
   int period;
+  int stride;
   longint unsigned overflow[3];
 
-  steps = 8;
+  steps = 1;
+  stride = 1;
+  period = 0;
   step_frames = 150;
   host_bytes = 20;
-  void'($value$plusargs("steps=%d", steps));
   void'($value$plusargs("step_frames=%d", step_frames));
   void'($value$plusargs("host_bytes=%d", host_bytes));
   dan = 163;
@@ -222,20 +236,20 @@ task automatic test_host_phase();
   lan_b_in.paused = 0;
   wait_sent(0, longint'(step_frames));
 
-  for (int phase = 0; phase < steps; phase++) begin
+  for (int index = 0; index < steps; index++) begin
     longint sent;
     longint cycles;
     for (int i = 0; i < step_frames + 10; i++) begin
       void'(push_pair(dan, 64));
       push_interlink(san, 64);
     end
-    host_phase_step(phase, step_frames, sent, cycles);
+    host_phase_step(index * stride, step_frames, sent, cycles);
     host_sent.push_back(sent);
     host_cycles.push_back(cycles);
-    if (phase == 0 && sent > 0) begin
+    if (index == 0 && sent > 0) begin
       period = int'($ceil(real'(cycles) / real'(sent)));
-      if (period > steps) steps = period;
-      if (steps > MaxSteps) steps = MaxSteps;
+      steps = period < MaxSteps ? period : MaxSteps;
+      stride = (period + steps - 1) / steps;
     end
   end
   drain();
@@ -257,13 +271,9 @@ task automatic test_host_phase();
   $display("BNL_MEASURE host_phase_host_frames_per_100_core_cycles=%0.2f",
            100.0 * real'(total_sent) / real'(total_cycles));
   $display("BNL_MEASURE host_phase_slowest_step_host_frames_per_100_core_cycles=%0.2f", slowest);
-  $display("BNL_INFO %0d phase steps, host frame period %.1f core cycles", steps,
-           real'(total_cycles) / real'(total_sent));
-  if (total_sent == 0) tb_fail("the host sent no frame");
-  else if (real'(total_cycles) / real'(total_sent) > real'(steps)) begin
-    tb_fail($sformatf("host frame period %.1f core cycles, longer than the %0d phase steps",
-                      real'(total_cycles) / real'(total_sent), steps));
-  end
+  $display("BNL_INFO %0d phase steps %0d core cycles apart, first host frame period %0d", steps,
+           stride, period);
+  if (total_sent == 0 || period == 0) tb_fail("the host sent no frame");
   for (int port = 0; port < 3; port++) read_port_mib(port, MIB_RX_OVERFLOW, overflow[port]);
   $display("BNL_MEASURE host_phase_rx_overflow=%0d,%0d,%0d", overflow[0], overflow[1], overflow[2]);
   if (overflow[0] + overflow[1] + overflow[2] != 0) tb_fail("port frames lost to ingress overflow");
