@@ -321,8 +321,12 @@ default build are listed in ``dv/top/tests.list``.
        copy is lost on the wire with a chance of 1 % on each LAN. One LAN
        leads by seven frames and the other runs half a frame period behind,
        so the model sees the copies in the box's order. One node wraps, and
-       another jumps by half the sequence space while holding no drop entry,
-       with the leading LAN changing at the jump. ``SEQ_WINDOW`` is at its
+       another restarts half the sequence space on while holding no drop
+       entry. Its first new number lies just ahead of the point half the
+       space from its highest and the next ones just behind it, and the LAN
+       that leads after the restart loses that first frame, so the two LANs
+       first see the new numbers on either side of that point.
+       ``SEQ_WINDOW`` is at its
        reset value in the first test and 1 in the second. No duplicate may
        reach the interlink unless evictions or invalidations count it, the
        model's discard rules may not number the two copies of a frame apart,
@@ -363,9 +367,9 @@ default build are listed in ``dv/top/tests.list``.
        64-byte frames, and the host sending 20-byte frames with the SAN's
        source address, back to back. In each step the host stream starts a
        given number of core cycles after a LAN A frame end and runs for 150
-       LAN A frames. The first step measures the host frame period, and the
-       steps then move the start by one core cycle until they cover that
-       period. No port may count ``MIB_RX_OVERFLOW``, the interlink must get
+       LAN A frames. The first step measures the host frame period, and up
+       to 16 steps spread their starts evenly over that period, one core
+       cycle apart when it is short. No port may count ``MIB_RX_OVERFLOW``, the interlink must get
        every LAN frame, each frame missing on a LAN must be an admission
        refusal, and the host's rate is printed.
    * - ``top_line_rate``, ``top_latency``
