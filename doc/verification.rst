@@ -801,6 +801,24 @@ are given with the budgets in the architecture note.
    * - ``top_min_skew_evict``
      - 2,048 frames of skew on 1,024 drop entries: 3,048 evictions (1,024 at
        least), 2,036 frames delivered twice and none three times.
+   * - ``top_skew``
+     - 40 pairs released, all 40 with their copy ends within a core period
+       (the closest 0.42 ns apart), and each reached the interlink once.
+   * - ``top_both_lose``
+     - 1,200 pairs with 11 copies lost on LAN A and 17 on LAN B, no
+       duplicate, no eviction, and 6 out-of-window frames as in the model.
+   * - ``top_both_lose_window_1``
+     - 1,200 pairs with 12 copies lost on LAN A and 13 on LAN B, 1,192
+       out-of-window frames as in the model, and frame 33,967 of the
+       restarted node delivered twice with no eviction counted, because the
+       RTL of this tree still numbers frames by the resynchronization runs
+       (a known issue).
+   * - ``top_host_phase``
+     - 11 steps one core cycle apart, with a first host frame period of 11
+       core cycles, on RTL without the host hold at the ingress arbiter. The
+       host sent 9.76 frames per 100 core cycles, 9.47 in the slowest step.
+       No ingress overflow on any port, and all 6,171 frames missing on each
+       LAN refused by admission.
    * - ``top_port_disable_lan``, ``top_port_disable_lan_shared``,
        ``top_port_disable_lan_b``
      - The disable landed 432 bytes into frame 7 of 12. That frame
