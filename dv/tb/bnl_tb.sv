@@ -714,6 +714,12 @@ module bnl_tb;
       tb_fail($sformatf("%0d drop-table evictions counted", evictions));
     end
 
+    // the rules alone must never number the two copies of a frame apart
+    if (model.rule_duplicates != 0) begin
+      tb_fail($sformatf("%0d frames numbered apart on the two LANs and delivered twice, uncounted",
+                        model.rule_duplicates));
+    end
+
     if (model.check_counters) check_counters(excess);
 
     // every cell must come back once the box is empty

@@ -131,9 +131,6 @@ task automatic test_both_lose();
     tb_fail($sformatf("%0d duplicates delivered, %0d counted by evictions and invalidations",
                       duplicates, evictions + invalidated));
   end
-  if (model.rule_duplicates != 0) begin
-    tb_fail($sformatf("the discard rules number %0d pairs of copies apart", model.rule_duplicates));
-  end
   if (out_of_window == 0) tb_fail("no frame was out of window, so no resynchronization ran");
 endtask
 
