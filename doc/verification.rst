@@ -808,11 +808,10 @@ are given with the budgets in the architecture note.
      - 1,200 pairs with 11 copies lost on LAN A and 17 on LAN B, no
        duplicate, no eviction, and 6 out-of-window frames as in the model.
    * - ``top_both_lose_window_1``
-     - 1,200 pairs with 12 copies lost on LAN A and 13 on LAN B, 1,192
-       out-of-window frames as in the model, and frame 33,967 of the
-       restarted node delivered twice with no eviction counted, because the
-       RTL of this tree still numbers frames by the resynchronization runs
-       (a known issue).
+     - 1,200 pairs with 12 copies lost on LAN A and 13 on LAN B, no
+       duplicate, no eviction, and 1,192 out-of-window frames as in the
+       model. On the RTL that numbered frames by the resynchronization runs,
+       frame 33,967 of the restarted node reached the interlink twice.
    * - ``top_host_phase``
      - 11 steps one core cycle apart, with a first host frame period of 11
        core cycles, on RTL without the host hold at the ingress arbiter. The
@@ -1722,13 +1721,18 @@ Discard rules and throughput
   window. A highest that moves back to a resynchronization run or to a frame
   far behind it failed the discard model (a later frame came half the space
   ahead of a highest pulled back to an older frame), so the test is listed
-  here until it keeps to the limit.
+  here until it keeps to the limit. The top-level reference model numbers
+  frames by the same rule and predicts the three second deliveries, and the
+  test fails on the check, made in every top-level test, that the rules never
+  number the two copies of a frame apart.
 - The restart rule of the node stage takes a frame ahead of the highest
   that lies less than 32,768 - ``SEQ_WINDOW`` behind the other LAN's kept
   frame for the first frame after a restart. That it never fires without a
   restart rests on the skew limit's clause on the other LAN's latest frame,
   which the interface note argues. The discard model cannot reach that
-  distance at its cut size, and no test drives a case that comes close.
+  distance at its cut size. ``top_both_lose`` and
+  ``top_both_lose_window_1`` are built to make the rule fire after a
+  restart, and no test drives a case without one that comes close.
 - A run of frames lost on both LANs longer than the skew limit is outside
   the limits. The box then numbers the node's next frames as after a restart,
   and a frame can match a stale entry of the frame one wrap earlier, as it
