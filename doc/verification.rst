@@ -815,9 +815,9 @@ are given with the budgets in the architecture note.
    * - ``top_host_phase``
      - 11 steps one core cycle apart, with a first host frame period of 11
        core cycles, on RTL without the host hold at the ingress arbiter. The
-       host sent 9.76 frames per 100 core cycles, 9.47 in the slowest step.
-       No ingress overflow on any port, and all 6,171 frames missing on each
-       LAN refused by admission.
+       host sent 9.77 frames per 100 core cycles, 9.44 in the slowest step.
+       No ingress overflow on any port, and all 6,177 and 6,176 frames
+       missing on LAN A and LAN B refused by admission.
    * - ``top_port_disable_lan``, ``top_port_disable_lan_shared``,
        ``top_port_disable_lan_b``
      - The disable landed 432 bytes into frame 7 of 12. That frame
