@@ -22,8 +22,7 @@ package bnl_ref_model;
   localparam int WireOverhead = 20;  // preamble, delimiter and the 12-byte average gap
   localparam real ClockTolerance = 100.0e-6;
   localparam realtime LateAdmission = 96 * 6.4;  // ns from last word in to admission
-  localparam int FramesPastQueues = 4;  // reader, prefetch, editor and transmit FIFO
-  localparam int FramesPerHigherClass = 2;  // waiting in each class served first
+  localparam int FramesPastQueues = 4;  // taken by the reader and not yet sent whole
 
   typedef struct {
     int min_count;
@@ -51,10 +50,13 @@ package bnl_ref_model;
 
     // STATE
     typedef struct {
-      logic [15:0] highest;
+      logic [15:0] highest;  // modular maximum of the numbers seen
       logic [7:0] wrap;
+      logic [15:0] base;  // window base, for counting only
       int run[2];  // agreeing out-of-window frames so far, per receiving LAN
-      logic [23:0] candidate[2];  // extended number each run would move to
+      logic [15:0] candidate[2];  // number each run would move the base to
+      bit kept_valid[2];  // latest frame behind the highest, per receiving LAN
+      logic [15:0] kept[2];
     } node_t;
     typedef logic [71:0] drop_key_t;
 
@@ -65,6 +67,8 @@ package bnl_ref_model;
     longint other_lan_discards = 0;
     int out_of_window = 0;
     int discards = 0;
+    int passed_copies[logic [63:0]];  // copies of each trailered frame that passed discard
+    int rule_duplicates = 0;  // frames the rules themselves let through twice
     bit check_counters = 1;
     bit evictions_possible = 0;  // the box may have evicted the entry a copy hits here
     longint mib_low[int];  // counters the box must show at least
@@ -236,49 +240,73 @@ package bnl_ref_model;
     endfunction
 
     // Returns 1 when this copy goes on, 0 when the drop table discards it.
+    // Numbering follows the node's highest alone, and the window with its
+    // runs only counts out-of-window frames.
     function bit discard_pass(int port, mac_t source, logic [15:0] seq);
       node_t node;
       logic [23:0] extended;
       drop_key_t entry_key;
+      int lan;
+      int other;
+      lan = port == PortLanA ? 0 : 1;
+      other = 1 - lan;
       if (!nodes.exists(source)) begin
-        nodes[source] = '{highest: seq, wrap: 8'd0, run: '{0, 0}, candidate: '{24'd0, 24'd0}};
+        nodes[source] = '{
+            highest: seq,
+            wrap: 8'd0,
+            base: seq,
+            run: '{0, 0},
+            candidate: '{16'd0, 16'd0},
+            kept_valid: '{0, 0},
+            kept: '{16'd0, 16'd0}
+        };
         extended = {8'd0, seq};
       end else begin
         node = nodes[source];
-        if (near(seq, node.highest)) begin
+
+        // extended number
+        if (ahead(seq, node.highest) || seq == node.highest) begin
+          if (node.kept_valid[other] &&
+              int'(16'(node.kept[other] - seq)) < 32768 - seq_window) begin
+            {node.wrap, node.highest} = extend(node.wrap, node.highest, node.kept[other]);
+            extended = extend(node.wrap, node.highest, seq);
+          end else begin
+            extended = extend(node.wrap, node.highest, seq);
+            {node.wrap, node.highest} = extended;
+          end
+          node.kept_valid = '{0, 0};
+        end else begin
           extended = extend(node.wrap, node.highest, seq);
-          if (ahead(seq, node.highest)) {node.wrap, node.highest} = extended;
+          node.kept_valid[lan] = 1;
+          node.kept[lan] = seq;
+        end
+
+        // window and resynchronization runs
+        if (near(seq, node.base)) begin
+          if (ahead(seq, node.base)) node.base = seq;
           node.run = '{0, 0};
         end else begin
-          // each receiving LAN keeps its own run, and a run of four
-          // agreeing frames moves the node's numbering
-          int lan;
-          int other;
-          lan = port == PortLanA ? 0 : 1;
-          other = 1 - lan;
           out_of_window++;
           count(box_mib(MIB_OUT_OF_WINDOW));
-          if (node.run[lan] > 0 && near(seq, node.candidate[lan][15:0])) begin
-            extended = extend(node.candidate[lan][23:16], node.candidate[lan][15:0], seq);
+          if (node.run[lan] > 0 && near(seq, node.candidate[lan])) begin
             node.run[lan]++;
-            if (ahead(seq, node.candidate[lan][15:0])) node.candidate[lan] = extended;
+            if (ahead(seq, node.candidate[lan])) node.candidate[lan] = seq;
           end else begin
-            if (node.run[other] > 0 && near(seq, node.candidate[other][15:0])) begin
-              extended = extend(node.candidate[other][23:16], node.candidate[other][15:0], seq);
-            end else begin
-              extended = extend(node.wrap, node.highest, seq);
-            end
             node.run[lan] = 1;
-            node.candidate[lan] = extended;
+            node.candidate[lan] = seq;
           end
           if (node.run[lan] == 4) begin
-            {node.wrap, node.highest} = node.candidate[lan];
+            node.base = node.candidate[lan];
             node.run = '{0, 0};
           end
         end
         nodes[source] = node;
       end
       entry_key = {source, extended};
+      if (verbose) begin
+        $display("model: port %0d source %h seq %0d extended %0d:%0d", port, source, seq,
+                 extended[23:16], extended[15:0]);
+      end
       if (drop_table.exists(entry_key)) begin
         if (drop_table[entry_key] != port) begin
           // copies that end close together may reach the table in either
@@ -348,6 +376,16 @@ package bnl_ref_model;
           // a reset may have cleared the entry that discards this copy
           if (tolerant) expect_outputs(out, digest_value, 1, has_trailer);
           return;
+        end
+        if (passed_copies.exists(digest_value)) begin
+          passed_copies[digest_value]++;
+          if (!tolerant && !evictions_possible) begin
+            rule_duplicates++;
+            $display("model: both copies numbered apart and delivered: %s",
+                     description[digest_value]);
+          end
+        end else begin
+          passed_copies[digest_value] = 1;
         end
       end
       expect_outputs(out, digest_value, tolerant, has_trailer);
@@ -551,15 +589,22 @@ package bnl_ref_model;
     // OVERSUBSCRIBED LAN
     // Frames of one wire length offered to a LAN faster than its line rate,
     // from the start of its first frame (first_out) until the last one is in
-    // (last_in). The LAN sends back to back at the line rate once two frames
-    // have gone, and every frame it admitted and has not yet sent waits in the
-    // queue of the lowest class (up to its threshold in frames of
-    // cells_per_frame cells), in a higher class or past the queues. The last
-    // admission may come LateAdmission after the last word. The refusals
-    // then lie in the range returned.
+    // (last_in). The bounds follow from the admission rules of the interface
+    // note. A port with frames queued sends back to back, at an average gap
+    // of 12 bytes give or take 3/N, so with the clock tolerance it sends
+    // between window / frame_time frames, less the frames cut at either end
+    // of the window, and (window + LateAdmission) / frame_time frames, plus
+    // the one in progress. Every frame sent in the window was admitted, which
+    // gives the most refusals. Every admitted frame was sent by the last
+    // admission, which comes at most LateAdmission after last_in, or was still
+    // held then: in the lowest class up to its threshold in frames of
+    // cells_per_frame cells, in each loaded higher class up to
+    // frames_per_higher_class, and past the queues up to FramesPastQueues.
+    // That gives the fewest refusals.
     function void oversubscribed_drops(int offered, realtime first_out, realtime last_in,
                                        int wire_bytes, int lowest_threshold, int cells_per_frame,
-                                       int higher_classes, output int low, output int high);
+                                       int higher_classes, int frames_per_higher_class,
+                                       output int low, output int high);
       realtime frame_time;
       realtime window;
       int sent_min;
@@ -569,7 +614,7 @@ package bnl_ref_model;
       window = last_in - first_out;
       sent_min = int'($floor(window * (1.0 - ClockTolerance) / frame_time)) - 2;
       sent_max = int'($ceil((window + LateAdmission) * (1.0 + ClockTolerance) / frame_time)) + 1;
-      queued_max = lowest_threshold / cells_per_frame + FramesPerHigherClass * higher_classes +
+      queued_max = lowest_threshold / cells_per_frame + frames_per_higher_class * higher_classes +
           FramesPastQueues;
       high = offered - sent_min;
       low = offered - sent_max - queued_max;
