@@ -24,6 +24,7 @@ module bnl_bufmgr
   localparam int ReclaimCountW = $clog2(WordW + 1);
   localparam int EnqDepth = 4;
   localparam int RecordDepth = 4;
+  localparam int RecordHoldLevel = 2;  // host channel held at the ingress from here
   localparam int RecordCountW = $clog2(RecordDepth + 1);
   localparam int SpaceW = 3;
   localparam int NumRequesters = 2 + NumPorts;
@@ -278,6 +279,7 @@ module bnl_bufmgr
 
   // FRAME RECORDS
   assign record_room = (record_count < RecordCountW'(RecordDepth));
+  assign wr.records_high = (record_count >= RecordCountW'(RecordHoldLevel));
 
   bnl_bufmgr_fifo #(
       .Width($bits(frame_rec_t)),

@@ -13,6 +13,7 @@ interface bnl_wr_if;
   ts_t ingress_time;  // on the last word
   port_mask_t dest_mask;  // on the last word, host frames only
   port_mask_t room;  // per source: the gather buffer takes one more word
+  logic records_high;  // record queue at or above the host hold level
 
   modport src(
       output valid,
@@ -25,7 +26,8 @@ interface bnl_wr_if;
       output parse,
       output ingress_time,
       output dest_mask,
-      input room
+      input room,
+      input records_high
   );
   modport dst(
       input valid,
@@ -38,6 +40,7 @@ interface bnl_wr_if;
       input parse,
       input ingress_time,
       input dest_mask,
-      output room
+      output room,
+      output records_high
   );
 endinterface

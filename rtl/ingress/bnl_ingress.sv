@@ -24,6 +24,10 @@ module bnl_ingress
   // The ports together need at most 3 x 154.5 M = 463.6 M words/s at 1,518 bytes,
   // which leaves the host channel about 111 M words/s.
 
+  // Records. The host channel is held while the record queue is at its hold
+  // level, so the records of short host frames cannot take the places that a
+  // port's last line needs. The port FIFO bound rests on this rule.
+
   // A word granted in cycle c appears on wr in cycle c + 3. The arbiter counts the
   // words it has granted into each gather line, so room[s] only has to tell whether
   // the line that the next word of s enters is free, as seen with the word on wr.
@@ -60,6 +64,7 @@ module bnl_ingress
       .sup_ready   (sup_rx.ready),
       .link_good   (link.good),
       .room        (wr.room),
+      .records_high(wr.records_high),
       .time_busy   (time_busy),
       .grant_valid (grant_valid),
       .grant_source(grant_source),

@@ -21,6 +21,7 @@ module bnl_ingress_arb
     // FLOW CONTROL
     input port_mask_t link_good,
     input port_mask_t room,
+    input logic records_high,  // record queue at or above the host hold level
     input logic [NumXgmii-1:0] time_busy,  // first word of the port still in the time pipeline
 
     // GRANTED WORD
@@ -93,6 +94,9 @@ module bnl_ingress_arb
   // HOST CHANNEL REQUEST
   // The channel follows one frame from host_rx or sup_rx to its end. Between
   // frames it alternates when both offer a first word.
+  // The channel gets no word while the record queue is at its hold level, so
+  // the host only takes record places that the ports leave free. A held frame
+  // resumes where it stopped.
   channel_e channel_pick;
   logic     pick_valid;
   rx_word_t pick_word;
@@ -120,7 +124,7 @@ module bnl_ingress_arb
     sup_discard = ~channel_open & sup_valid & ~sup_word.first;
     channel_abort = channel_open & pick_valid & pick_word.first;
     channel_take = pick_valid & (channel_open ^ pick_word.first);
-    channel_request = (channel_abort | channel_take) & line_room[PORT_HOST];
+    channel_request = (channel_abort | channel_take) & line_room[PORT_HOST] & ~records_high;
   end
 
   // GRANT
