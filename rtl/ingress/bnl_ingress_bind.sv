@@ -23,3 +23,13 @@ bind bnl_ingress bnl_ingress_checker u_checker (
     .activity_sup_valid(activity.sup_valid),
     .activity_sup_port (activity.sup_port)
 );
+
+bind bnl_ingress_arb bnl_ingress_arb_checker u_arb_checker (
+    .clk            (clk),
+    .rst            (rst),
+    .port_request   (port_request),
+    .port_grant     (port_grant),
+    .channel_request(channel_request),
+    .host_grant     (host_grant),
+    .records_high   (records_high)
+);
