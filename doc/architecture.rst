@@ -172,7 +172,8 @@ Units meet only through the interfaces in ``rtl/if``:
    * - ``bnl_wr_if``
      - ingress to buffer manager
      - one word per cycle with source, parse result and ingress time on the
-       last word, and per-source room
+       last word, and per-source room and the record queue's hold level
+       back
    * - ``bnl_rec_if``
      - buffer manager to decision pipeline
      - frame record: handle, cell list, length, source, parse result, time
@@ -227,7 +228,8 @@ frame of one word.
 
 The arbiter grants one word per core cycle. The three port FIFOs are served
 round robin and come first. The host channel takes the cycles they leave, and
-wins at least every eighth cycle. It alternates between the host stream and
+wins at least every eighth cycle, except that it gets no cycle while the
+buffer manager's record queue holds two or more records (``records_high``). It alternates between the host stream and
 the supervision generator per frame, so a host frame that never ends also
 holds back the supervision frames. A source is granted only when its gather
 buffer in the line writer has room. While a port's link is down its words are
@@ -641,17 +643,15 @@ host record waits on the proxy entry of the one before it.
 records through in 17,655 cycles, 18.1 per 100 cycles. At the full host rate
 the pipeline is therefore short by about one record in eight.
 
-The excess is held back at the host. The records wait in the buffer
-manager's record queue, the line writer keeps a finished frame's last line
-until the queue has room, and the arbiter grants no source whose gather
-buffer is full. A port's ingress FIFO would overflow (dropping the frame and
-counting it in ``MIB_RX_OVERFLOW``) only if its last line waited longer than
-the FIFO covers. ``top_worst_rate_short_host`` runs the mix at the top level
-with 20-byte host frames: the pipeline passes 18.16 records per 100 core
-cycles, the host gets 10.40 frames per 100 cycles instead of 12.5, and no
-port overflows or loses a frame. The host's share never falls below what the
-interface promises (one word cycle in eight, one 14-byte frame per 16
-cycles), which with the three ports needs 14.0 records per 100 cycles.
+The excess is held back at the host. A finished frame's last line waits in
+its line writer until the record queue has a place, and the arbiter holds the
+host channel while that queue holds two of its four records, so the host's
+records cannot take the places that the ports need. The interface note gives
+the port FIFO bound that follows and the take rate it needs from the
+pipeline. ``top_worst_rate_short_host`` runs the mix at the top level with
+20-byte host frames: the pipeline passes 17.78 records per 100 core cycles,
+the host gets 10.02 frames per 100 cycles instead of 12.5, and no port
+overflows or loses a frame.
 
 Scrub operations enter only in slots where no record issues, so they take
 no capacity from records. In the worst mix above, 14 of every 22 slots are

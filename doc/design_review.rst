@@ -372,10 +372,12 @@ tests were written from the interface note.
        while M03 survives, so a weak test of those units goes unnoticed.
      - medium
      - Eight rows drawn by the same script in those units, two each, half in
-       control logic. Every row of the table runs in ``make mutants-ci`` but
-       M33, which survives with no test or proof (see Known issues). M36 is
-       killed by ``tsu_time_reference``.
-     - ``make mutants``, ``dv/mutants/run.py --rows M36``
+       control logic. Every row of the table runs in ``make mutants-ci``.
+       M33 and M36 survived at first with no test or proof, and are killed
+       since, M36 by ``tsu_time_reference`` and M33 by the ingress
+       arbiter's order assertion (DR-46).
+     - ``make mutants``, ``dv/mutants/run.py --rows M36``,
+       ``dv/mutants/run.py --rows M33``
    * - DR-30
      - The hashed-table engine carries all 16 decoded ways, with their error
        and liveness flags, through every stage up to the result, although
@@ -598,3 +600,34 @@ tests were written from the interface note.
      - ``bufmgr_core_reset``, the ``bufmgr`` tests, ``top_reset_core``,
        ``top_reset_core_short`` (a reset of one cycle), ``top_reset_core_host``,
        ``top_seq_core_reset`` and ``make pnr``
+   * - DR-45
+     - One-line host frames sent as the interlink's SAN, with the three
+       ports at line rate, offer 20.7 records per 100 core cycles, and the
+       decision pipeline takes 18.1 of that mix. The host's records could
+       take every place of the four-place record queue at any phase of the
+       streams, so a port's last line waited on the queue while its ingress
+       FIFO filled. Only one alignment had been run, and nothing bounded the
+       FIFO.
+     - high
+     - The ingress arbiter holds the host channel while the record queue
+       holds two or more records (``records_high`` on the word interface),
+       so the host only takes the record rate that the ports leave. The
+       interface note states the rule, the port FIFO bound and the take
+       rate that the bound needs from the decision pipeline.
+     - ``bnl_ingress_bound.sby`` (order proved without a bound, FIFO bound
+       checked to 48 cycles only), ``ingress_bound_random``,
+       ``ingress_bound_late_takes``, ``top_worst_rate_short_host`` (10.02
+       host frames per 100 core cycles, no overflow). The phase sweep of the
+       host stream against the three ports is not yet written.
+   * - DR-46
+     - The interface note left the order in which the arbiter serves the
+       port FIFOs free, although the FIFO bound rests on it. A fault that
+       served them in a fixed order (planted fault M33) passed every test.
+     - medium
+     - The interface note states round robin from the port served last,
+       and that a waiting port is served before any other port twice. The
+       arbiter's checker tracks the last port from the grants and asserts
+       the order and the waiting bound.
+     - ``a_port_order`` and ``a_port_wait`` in every top-level test, and
+       the ``order`` task of ``bnl_ingress_bound.sby``. M33 is killed by
+       ``top_lan_to_interlink``.

@@ -423,14 +423,71 @@ rest of the box does with host frames.
 - The host must not send a frame shorter than 14 bytes. What the box does
   with one is not specified.
 - A frame that finds no free cell is counted in ``MIB_NO_BUFFER`` of port 3.
-- ``s_axis_tready`` may be low for any number of cycles while the XGMII ports
-  use the ingress word cycles, but the host channel gets at least one word
-  cycle in eight.
+- ``s_axis_tready`` may be low for any number of cycles, while the XGMII
+  ports use the ingress word cycles or while the host channel is held (see
+  `Ingress service`_).
 - Frames to the host are padded to at least 60 bytes and carry no FCS. A
   frame from a LAN has its valid trailer removed, and ``tuser`` tells that it
   had one.
 - A frame cut by an uncorrectable buffer word ends with the error flag on
   its last beat, as on the XGMII ports.
+
+Ingress service
+---------------
+
+One arbiter takes the words of the three XGMII ports and of the host
+channel, one word per core cycle, and passes them to the line writers of the
+buffer. The host channel carries the frames of the host stream and of the
+supervision engine, one whole frame at a time. A source is served only while
+its line buffer has room for the word.
+
+- The three ports are served round robin, starting after the port served
+  last. A port with a word waiting is therefore served before any other port
+  is served twice.
+- The host channel takes the cycles that the ports leave. While it has a
+  word waiting and is not held, it is served at least once in every eight
+  cycles.
+- The host channel is held, in mid-frame if need be, while the record queue
+  to the decision pipeline holds two or more of its four records. The ports
+  are never held by this rule.
+
+Each frame leaves one record when its last line is written, and a port's
+last line waits until the record queue has a place. The hold keeps the
+records of short host frames out of the places that the ports need, so the
+host only gets the record rate that the decision pipeline leaves over after
+the ports. While the pipeline takes records no faster than the ports bring
+them, the host channel stays held, and no share of the ingress is
+guaranteed to it.
+
+A port's ingress FIFO never overflows while the port receives at most line
+rate, whatever the host sends, as long as the decision pipeline keeps up the
+take rate below. The figures behind the bound are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Quantity
+     - Value
+   * - Port FIFO depth
+     - 16 words, one kept for the error marker of a cut frame
+   * - Fill of one port at line rate
+     - one word per port cycle (3.68 core cycles), 64-byte frames of 8
+       words with 2.5 idle port cycles between them
+   * - Records of the three ports at line rate
+     - 7.8 per 100 core cycles
+   * - Take rate the bound needs from the decision pipeline
+     - one record per 10 core cycles on average while records wait, and no
+       record waiting more than 20 cycles
+   * - Words of one port in the core side of its FIFO
+     - at most 8
+   * - Words written during the FIFO's pointer round trip
+     - at most 7 (6.2 port cycles)
+
+The 8 words on the core side and the 7 in flight fit the 15 entries left.
+The decision pipeline measures 8.99 cycles per record, and at most 20 for
+one record, with one node's copies meeting on both LANs (the worst case for
+port records alone).
 
 Register bus
 ------------

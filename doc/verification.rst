@@ -772,10 +772,10 @@ are given with the budgets in the architecture note.
        interlink and host records (one per 15 cycles), with the same
        outcome.
    * - ``top_worst_rate_short_host``
-     - 105,268 records in 579,689 core cycles, 18.16 per 100 cycles, of
-       which 10.40 are the host's, against 12.5 that the host's line slots
+     - 103,074 records in 579,689 core cycles, 17.78 per 100 cycles, of
+       which 10.02 are the host's, against 12.5 that the host's line slots
        allow. No ingress overflow and no DAN frame lost or duplicated. The
-       host was held back.
+       host was held at the record queue's hold level.
    * - ``top_lan_b_fail_live``
      - 5,500 frames, 3,001 of them lost on LAN B: 2,999 while it was down,
        the cut one, and one dropped in the fault window after the return. None
@@ -1107,6 +1107,16 @@ unit's signals show. The helper invariants of an induction are not.
        released, and the handles kept by a recovery to be registered only in
        the cycle that clears.
      - 36 s
+   * - ``dv/formal/bnl_ingress_bound.sby``
+     - The arbiter serves the ports round robin, a waiting port before any
+       other port twice, the host channel at least once in eight cycles
+       while it waits, and never while the record queue is at its hold level
+       (``order``, every input free, unbounded by induction over two steps).
+       With the real arbiter and line writers, ports at line rate, the host
+       unconstrained and the pipeline's take rate as the interface note
+       requires, no port holds more than 8 words on the core side
+       (``bound``, bounded at 48 cycles from reset, see below).
+     - 54 s
 
 The wall times are those of one passing ``make formal`` run on the RTL of
 this tree, 137 s in all, on an 8-core machine shared with other work (load
@@ -1259,6 +1269,39 @@ is bound into every table engine in the ``tables_decide_*`` tests. The
 harness proves these three in the same form, beside the stronger statement on
 the RAM contents.
 
+Ingress bound
+~~~~~~~~~~~~~
+
+The harness (``dv/formal/bnl_ingress_bound_formal.sv``) joins the ingress
+arbiter and the four line writers through a two-cycle stand-in for the
+parser, which may also drop any frame at its last word. Each port writes
+64-byte frames (8 words) at most one word per 3.67 core cycles, with two
+idle port cycles after each frame, and its FIFO is a count. The host and
+supervision streams are free inputs. The record queue has the buffer
+manager's four places and hold level of two, and the pipeline may take a
+record in any cycle, but never falls more than 10 cycles behind one take per
+10 cycles while records wait. Cells are always at hand, and the time
+pipeline never holds a last word. The property is ``a_fill_bound``: no port
+count exceeds 8 words. With the 7 words that the pointer round trip can add
+on the port side, that fits the 15 usable entries.
+
+The ``bound`` task checks it from reset to 48 cycles. That depth does not
+reach a port's last line waiting for a record place, which is where a FIFO
+grows, so on its own it shows little. With the hold taken out of a copy of
+the arbiter, the random runs below overflow a port FIFO within 650 cycles.
+The ``prove`` task, the same property without a bound (``abc pdr``), did
+not finish in 10 minutes on the shared machine and is not a default task.
+
+The same bound is a concurrent assertion of
+``dv/formal/bnl_ingress_bound_checker.sv`` (``a_fill_bound``,
+``a_write_at_bound`` and ``a_host_held``), bound into the harness in
+``ingress_bound_random`` and ``ingress_bound_late_takes`` of ``make test``.
+These run 200,000 cycles with random host frames, and the second lets the
+pipeline take each record as late as the premise allows. They report a
+peak of 4 and 2 words. The arbiter's own properties are also the
+concurrent assertions of ``bnl_ingress_arb_checker`` in every top-level
+test.
+
 Protocol models
 ---------------
 
@@ -1327,8 +1370,8 @@ a proof of equivalence, and at most two are waived, each with its reason in
 of the eleven units and the follow-up of each survivor.
 
 The table holds 36 rows, M01 to M38 without M07 and M24. Both left it because
-the line they changed is gone from the RTL. ``make mutants-ci`` runs every row
-but M33 and M36 (``MUTANTS_OUT_OF_CI``).
+the line they changed is gone from the RTL. ``make mutants-ci`` runs every row,
+as ``MUTANTS_OUT_OF_CI`` is empty.
 
 .. list-table::
    :header-rows: 1
@@ -1341,11 +1384,16 @@ but M33 and M36 (``MUTANTS_OUT_OF_CI``).
        M20 and M27 waived, exit 0, 16 min 18 s of wall time on a shared
        machine
    * - ``make mutants``, 36 rows
-     - not run on this tree. M33 and M36 survived its last run. M33 has no
-       test or proof since (see Known issues).
+     - not run on this tree. M33 and M36 survived its last run.
    * - ``dv/mutants/run.py --jobs 3 --rows M36``
      - M36 killed by ``tsu_time_reference``, whose time stamps spread over
        4.66 ns against the 1.94 ns its check allows
+   * - ``dv/mutants/run.py --jobs 3 --rows M33``, after the ingress
+       service order was stated
+     - M33 killed by ``top_lan_to_interlink``, ``top_no_trailer``,
+       ``top_max_vlan``, ``top_small_trailered``, ``top_lan_length``,
+       ``top_host`` and ``top_ptp_residence``, each through
+       ``a_port_order`` of the ingress arbiter's checker
 
 Synthesis, netlist simulation and layout
 ----------------------------------------
@@ -1801,23 +1849,24 @@ Discard rules and throughput
   drop-table write waits for admission. With one-line host frames sent with
   the interlink SAN's address the ports and the host offer 20.7 records per
   100 core cycles and ``tables_decide_host_burst`` takes 18.1.
-  ``top_worst_rate_short_host`` shows the excess held back at the host (10.40
-  host frames per 100 cycles instead of 12.5) with no port frame lost, but
-  that is one alignment of the streams, and no bound shows that a port's
-  ingress FIFO can never overflow under that load.
+  The ingress arbiter now holds the host channel while the record queue is
+  at its hold level, and ``top_worst_rate_short_host`` gets 10.02 host
+  frames per 100 cycles with no port frame lost. The port FIFO bound that
+  rests on this rule is checked only to 48 cycles from reset, which stops
+  short of a record wait, and in random runs of the proof harness. Its
+  unbounded proof did not finish. The bound also needs the decision
+  pipeline to stay within 10 cycles of one take per 10 cycles while records
+  wait. ``tables_decide_interlock_window``, the worst mix of port records,
+  requires at least 11 records per 100 cycles and no record waiting more
+  than 20 cycles, which is close to that premise but does not imply it. The
+  top-level test that sweeps the host stream's phase against the three
+  ports is not yet written.
 - Supervision frames that the host sends take the highest class, like those
   the box builds, because the admission request cannot tell them apart.
 
 Planted faults and tests
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-- Planted fault M33 survives and is left out of ``make mutants-ci``
-  (``MUTANTS_OUT_OF_CI`` in the Makefile), so ``make mutants`` fails on it.
-  M33 serves the port FIFOs in a fixed order instead of round robin, which
-  the interface note does not constrain. It has no test or proof, and both
-  waivers are taken (M20, M27). M36, which makes the port time references
-  lag within the 6.4 ns bound, is killed by ``tsu_time_reference`` and is
-  back in CI.
 - The interface note does not fix the phase of T, so ``tsu_time_reference``
   checks the time stamps against one common offset. Taken against the
   published count at the edge that samples the start word, every ingress
