@@ -52,7 +52,7 @@ elab:
 # M33 changes the service order of the port FIFOs, which the interface note
 # does not state, and M36 moves the PTP correction by less than its 6.4 ns
 # bound. make mutants runs every row.
-MUTANTS_OUT_OF_CI ?= M33
+MUTANTS_OUT_OF_CI ?= ""
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
