@@ -479,15 +479,15 @@ take rate below. The figures behind the bound are these.
    * - Take rate the bound needs from the decision pipeline
      - one record per 10 core cycles on average while records wait, and no
        record waiting more than 20 cycles
-   * - Words of one port in the core side of its FIFO
-     - at most 8
+   * - Words of one port that the core side of its FIFO may hold
+     - 8
    * - Words written during the FIFO's pointer round trip
      - at most 7 (6.2 port cycles)
 
 The 8 words on the core side and the 7 in flight fit the 15 entries left.
-The decision pipeline measures 8.99 cycles per record, and at most 20 for
-one record, with one node's copies meeting on both LANs (the worst case for
-port records alone).
+The test that sweeps the phase of the host stream against the three ports
+at line rate must see ``MIB_RX_OVERFLOW`` stay 0 on every port. The host's
+rate in that test is reported, not checked.
 
 Register bus
 ------------

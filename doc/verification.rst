@@ -1115,7 +1115,8 @@ unit's signals show. The helper invariants of an induction are not.
        With the real arbiter and line writers, ports at line rate, the host
        unconstrained and the pipeline's take rate as the interface note
        requires, no port holds more than 8 words on the core side
-       (``bound``, bounded at 48 cycles from reset, see below).
+       (``bound``, bounded at 48 cycles from reset, which stops short of a
+       record wait, see below).
      - 54 s
 
 The wall times are those of one passing ``make formal`` run on the RTL of
@@ -1285,12 +1286,14 @@ pipeline never holds a last word. The property is ``a_fill_bound``: no port
 count exceeds 8 words. With the 7 words that the pointer round trip can add
 on the port side, that fits the 15 usable entries.
 
-The ``bound`` task checks it from reset to 48 cycles. That depth does not
-reach a port's last line waiting for a record place, which is where a FIFO
-grows, so on its own it shows little. With the hold taken out of a copy of
-the arbiter, the random runs below overflow a port FIFO within 650 cycles.
-The ``prove`` task, the same property without a bound (``abc pdr``), did
-not finish in 10 minutes on the shared machine and is not a default task.
+The ``bound`` task checks it from reset to 48 cycles, and shows little on
+its own. A copy of the arbiter without the hold also passes it (checked to
+64 cycles), while the random runs below overflow a port FIFO of that copy
+within 650 cycles. The ``cover`` task found no port's last line waiting for
+a record place, which is where a FIFO grows, within 26 cycles before its
+10-minute limit. The ``prove`` task, the same property without a bound
+(``abc pdr``), did not finish in 10 minutes on the shared machine. Neither
+is a default task.
 
 The same bound is a concurrent assertion of
 ``dv/formal/bnl_ingress_bound_checker.sv`` (``a_fill_bound``,

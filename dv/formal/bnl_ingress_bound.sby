@@ -2,7 +2,7 @@
 # every input free. The bound task checks the port FIFO bound from reset to a
 # fixed depth, and the prove task is the same check without a bound, which is
 # left out of the default run because it has not finished. The cover task
-# shows how far into a record wait the depth reaches.
+# looks for a record wait and a growing FIFO within the depth.
 [tasks]
 order default
 bound default
