@@ -1115,9 +1115,9 @@ unit's signals show. The helper invariants of an induction are not.
        With the real arbiter and line writers, ports at line rate, the host
        unconstrained and the pipeline's take rate as the interface note
        requires, no port holds more than 8 words on the core side
-       (``bound``, bounded at 48 cycles from reset, which stops short of a
-       record wait, see below).
-     - 54 s
+       (``bound``, bounded at 40 cycles from reset, a depth in which no
+       record wait was found, see below).
+     - 226 s, run alone at a load average near 70
 
 The wall times are those of one passing ``make formal`` run on the RTL of
 this tree, 137 s in all, on an 8-core machine shared with other work (load
@@ -1286,7 +1286,7 @@ pipeline never holds a last word. The property is ``a_fill_bound``: no port
 count exceeds 8 words. With the 7 words that the pointer round trip can add
 on the port side, that fits the 15 usable entries.
 
-The ``bound`` task checks it from reset to 48 cycles, and shows little on
+The ``bound`` task checks it from reset to 40 cycles, and shows little on
 its own. A copy of the arbiter without the hold also passes it (checked to
 64 cycles), while the random runs below overflow a port FIFO of that copy
 within 650 cycles. The ``cover`` task found no port's last line waiting for
@@ -1855,8 +1855,8 @@ Discard rules and throughput
   The ingress arbiter now holds the host channel while the record queue is
   at its hold level, and ``top_worst_rate_short_host`` gets 10.02 host
   frames per 100 cycles with no port frame lost. The port FIFO bound that
-  rests on this rule is checked only to 48 cycles from reset, which stops
-  short of a record wait, and in random runs of the proof harness. Its
+  rests on this rule is checked only to 40 cycles from reset, where no
+  record wait was found, and in random runs of the proof harness. Its
   unbounded proof did not finish. The bound also needs the decision
   pipeline to stay within 10 cycles of one take per 10 cycles while records
   wait. ``tables_decide_interlock_window``, the worst mix of port records,

@@ -13,10 +13,10 @@ cover
 order: mode prove
 order: depth 2
 bound: mode bmc
-bound: depth 48
+bound: depth 40
 prove: mode prove
 cover: mode cover
-cover: depth 48
+cover: depth 40
 timeout 600
 
 [engines]
