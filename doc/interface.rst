@@ -477,8 +477,8 @@ take rate below. The figures behind the bound are these.
    * - Records of the three ports at line rate
      - 7.8 per 100 core cycles
    * - Take rate the bound needs from the decision pipeline
-     - one record per 10 core cycles on average while records wait, and no
-       record waiting more than 20 cycles
+     - one take per 10 core cycles while records wait, falling behind that
+       pace by at most 10 cycles, so that no record waits more than 20
    * - Words of one port that the core side of its FIFO may hold
      - 8
    * - Words written during the FIFO's pointer round trip
