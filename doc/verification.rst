@@ -1182,11 +1182,15 @@ Job and task                              Engine            Depth         Run ti
 ``bnl_bufmgr_cells.sby`` ``prove_cover``  ``smtbmc yices``  24            5 s
 ``bnl_bufmgr_cells.sby`` ``bmc``          ``abc bmc3``      12            25 s
 ``bnl_bufmgr_cells.sby`` ``cover``        ``smtbmc yices``  17            10 s
+``bnl_ingress_bound.sby`` ``order``       ``smtbmc yices``  induction, 2  19 s
+``bnl_ingress_bound.sby`` ``bound``       ``abc bmc3``      40            221 s
 ========================================  ================  ============  ========
 
 The times are the wall-clock times sby reported in the ``make formal`` run
-above, where the tasks of a job run two at a time. The buffer-manager jobs
-carry a time-out of 600 s of their own, above the target's limit of 300 s.
+above, where the tasks of a job run two at a time. The ingress job's times
+are from a run of that job alone, in the same way, at a load average near
+70. The buffer-manager and ingress jobs carry a time-out of 600 s of their
+own, above the target's limit of 300 s.
 
 The induction on 32 cells did not finish within 12 minutes with yices or 10
 minutes with bitwuzla, and the bounded check reaches 14 cycles only after
