@@ -1296,7 +1296,7 @@ its own. A copy of the arbiter without the hold also passes it (checked to
 within 650 cycles. The ``cover`` task found no port's last line waiting for
 a record place, which is where a FIFO grows, within 26 cycles before its
 10-minute limit. The ``prove`` task, the same property without a bound
-(``abc pdr``), did not finish in 10 minutes on the shared machine. Neither
+(``abc pdr``), did not finish in 50 minutes at a load average near 70. Neither
 is a default task.
 
 The same bound is a concurrent assertion of
@@ -1861,7 +1861,7 @@ Discard rules and throughput
   frames per 100 cycles with no port frame lost. The port FIFO bound that
   rests on this rule is checked only to 40 cycles from reset, where no
   record wait was found, and in random runs of the proof harness. Its
-  unbounded proof did not finish. The bound also needs the decision
+  unbounded proof did not finish in 50 minutes. The bound also needs the decision
   pipeline to stay within 10 cycles of one take per 10 cycles while records
   wait. ``tables_decide_interlock_window``, the worst mix of port records,
   requires at least 11 records per 100 cycles and no record waiting more
