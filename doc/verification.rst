@@ -1115,8 +1115,7 @@ unit's signals show. The helper invariants of an induction are not.
        With the real arbiter and line writers, ports at line rate, the host
        unconstrained and the pipeline's take rate as the interface note
        requires, no port holds more than 8 words on the core side
-       (``bound``, bounded at 40 cycles from reset, a depth in which no
-       record wait was found, see below).
+       (``bound``, bounded at 40 cycles from reset, see below).
      - 226 s, run alone at a load average near 70
 
 The wall times are those of one passing ``make formal`` run on the RTL of
@@ -1859,9 +1858,9 @@ Discard rules and throughput
   The ingress arbiter now holds the host channel while the record queue is
   at its hold level, and ``top_worst_rate_short_host`` gets 10.02 host
   frames per 100 cycles with no port frame lost. The port FIFO bound that
-  rests on this rule is checked only to 40 cycles from reset, where no
-  record wait was found, and in random runs of the proof harness. Its
-  unbounded proof did not finish in 50 minutes. The bound also needs the decision
+  rests on this rule is checked only to 40 cycles from reset, a check that
+  a copy without the hold passes as well, and in random runs of the proof
+  harness. Its unbounded proof did not finish in 50 minutes. The bound also needs the decision
   pipeline to stay within 10 cycles of one take per 10 cycles while records
   wait. ``tables_decide_interlock_window``, the worst mix of port records,
   requires at least 11 records per 100 cycles and no record waiting more
