@@ -616,7 +616,7 @@ tests were written from the interface note.
        rate that the bound needs from the decision pipeline.
      - ``bnl_ingress_bound.sby`` (order proved without a bound, FIFO bound
        checked to 40 cycles only), ``ingress_bound_random``,
-       ``ingress_bound_late_takes``, ``top_worst_rate_short_host`` (10.02
+       ``ingress_bound_late_takes``, ``top_worst_rate_short_host`` (10.13
        host frames per 100 core cycles, no overflow). The phase sweep of the
        host stream against the three ports is not yet written.
    * - DR-46

@@ -772,8 +772,8 @@ are given with the budgets in the architecture note.
        interlink and host records (one per 15 cycles), with the same
        outcome.
    * - ``top_worst_rate_short_host``
-     - 103,074 records in 579,689 core cycles, 17.78 per 100 cycles, of
-       which 10.02 are the host's, against 12.5 that the host's line slots
+     - 103,694 records in 579,689 core cycles, 17.89 per 100 cycles, of
+       which 10.13 are the host's, against 12.5 that the host's line slots
        allow. No ingress overflow and no DAN frame lost or duplicated. The
        host was held at the record queue's hold level.
    * - ``top_lan_b_fail_live``
@@ -1856,7 +1856,7 @@ Discard rules and throughput
   the interlink SAN's address the ports and the host offer 20.7 records per
   100 core cycles and ``tables_decide_host_burst`` takes 18.1.
   The ingress arbiter now holds the host channel while the record queue is
-  at its hold level, and ``top_worst_rate_short_host`` gets 10.02 host
+  at its hold level, and ``top_worst_rate_short_host`` gets 10.13 host
   frames per 100 cycles with no port frame lost. The port FIFO bound that
   rests on this rule is checked only to 40 cycles from reset, a check that
   a copy without the hold passes as well, and in random runs of the proof
