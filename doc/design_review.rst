@@ -617,8 +617,8 @@ tests were written from the interface note.
      - ``bnl_ingress_bound.sby`` (order proved without a bound, FIFO bound
        checked to 40 cycles only), ``ingress_bound_random``,
        ``ingress_bound_late_takes``, ``top_worst_rate_short_host`` (10.13
-       host frames per 100 core cycles, no overflow). The phase sweep of the
-       host stream against the three ports is not yet written.
+       host frames per 100 core cycles, no overflow), ``top_host_phase``
+       (no overflow at any phase, 9.59 host frames per 100 core cycles).
    * - DR-46
      - The interface note left the order in which the arbiter serves the
        port FIFOs free, although the FIFO bound rests on it. A fault that

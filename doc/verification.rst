@@ -1864,9 +1864,7 @@ Discard rules and throughput
   pipeline to stay within 10 cycles of one take per 10 cycles while records
   wait. ``tables_decide_interlock_window``, the worst mix of port records,
   requires at least 11 records per 100 cycles and no record waiting more
-  than 20 cycles, which is close to that premise but does not imply it. The
-  top-level test that sweeps the host stream's phase against the three
-  ports is not yet written.
+  than 20 cycles, which is close to that premise but does not imply it.
 - Supervision frames that the host sends take the highest class, like those
   the box builds, because the admission request cannot tell them apart.
 
