@@ -48,10 +48,8 @@ elab:
 	$(foreach build,$(ELAB_BUILDS),$(call elab_build,$(build)) &&) true
 
 # MUTANTS (deliberate test bugs applied to copies)
-# CI leaves out the two rows that survive with neither a test nor a proof:
-# M33 changes the service order of the port FIFOs, which the interface note
-# does not state, and M36 moves the PTP correction by less than its 6.4 ns
-# bound. make mutants runs every row.
+# MUTANTS_OUT_OF_CI names rows that make mutants-ci leaves out. Every row is
+# caught, proved equivalent or waived today, so it is empty.
 MUTANTS_OUT_OF_CI ?= ""
 
 mutants:
