@@ -1908,13 +1908,14 @@ Planted faults and tests
   records for 300 frames"), and passed with seed 36 and with every seed
   without it. Whether the port or the testbench keeps the drawn state past
   the reset has not been traced. The top-level tests were not tried.
-- The check in ``top_skew`` that some pair of copies ends in consecutive core
-  cycles depends on the random stream. One more static process in ``bnl_tb``
-  once changed the seeds and the check found 0 close pairs of 150, so it
-  should be made independent of the seeds.
-- The refusal range of ``top_oversubscribed`` rests on allowances of the
-  model (two frames while the queue forms, four past the queues, two per
-  higher class) that the interface note does not state.
+- The admission paragraph of the interface note states three bounds that
+  ``top_oversubscribed`` derives its refusal range from: an average gap of
+  at most 12 + 3/N bytes over N back-to-back frames, at most four frames of
+  a port past its queues, and admission within 96 port cycles of a frame's
+  last word. They were written from the allowances of the reference model,
+  which the test met before they were stated. No assertion checks them in
+  the RTL, and the count of frames past the queues has not been worked out
+  from the reader, editor and egress FIFO depths.
 - ``top_skew_full`` ran past the 900 s wall-clock limit of ``make test`` in
   a run of three tests at a time with a load average near 40 on 8 cores, so
   it failed there. Run again with a limit of 3,600 s it passed in 1,001 s
