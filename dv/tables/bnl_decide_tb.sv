@@ -300,6 +300,22 @@ module bnl_decide_tb;
     end
   endtask
 
+  // Both LANs deliver 0 to 1,000, then the node goes quiet and restarts at
+  // 33,763, just past half the space from its highest. LAN A loses the first
+  // eight frames, and LAN B runs 100 frames behind LAN A. Run with a window of
+  // 65,535, where a restart bound taken from the window would never fire.
+  task automatic build_quiet_restart();
+    for (int s = 0; s <= 1000; s++) begin
+      add_copy(PORT_LAN_A, s, s);
+      add_copy(PORT_LAN_B, s, s);
+    end
+    for (int s = 33771; s < 33863; s++) add_copy(PORT_LAN_A, s, 100000 + s);
+    for (int s = 33763; s < 35000; s++) begin
+      add_copy(PORT_LAN_B, s, 100000 + s);
+      if (s + 100 < 35000) add_copy(PORT_LAN_A, s + 100, 100000 + s + 100);
+    end
+  endtask
+
   // REFERENCE MODEL
   typedef struct {
     bit seq_valid;
@@ -365,7 +381,7 @@ module bnl_decide_tb;
     // numbering from the highest
     wrap = wrap_from(s, n.highest, n.wrap);
     if (ahead(s, n.highest)) begin
-      if (n.kept_valid[1-lan] && (n.kept[1-lan] - s + 65536) % 65536 + window < 32768) begin
+      if (n.kept_valid[1-lan] && (n.kept[1-lan] - s + 65536) % 65536 + 16384 < 32768) begin
         n.wrap = wrap_from(n.kept[1-lan], n.highest, n.wrap);
         n.highest = n.kept[1-lan];
         wrap = wrap_from(s, n.highest, n.wrap);
@@ -1034,6 +1050,7 @@ module bnl_decide_tb;
       "host_burst": build_host_burst(frames);
       "both_lose": build_both_lose();
       "straddle": build_straddle();
+      "quiet_restart": build_quiet_restart();
       default:
       build_lan_stream(frames, node_count, start_seq, skew, loss_a, loss_b, other_rate,
                        reject_rate);

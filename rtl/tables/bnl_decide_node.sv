@@ -111,11 +111,12 @@ module bnl_decide_node
   assign in_window = a.dist_base <= seq_window || base_sum[SeqW];
   assign other = !a.lane;
 
-  // A frame at or ahead of the highest that lies less than half the space
-  // minus the window behind the other LAN's kept frame can only follow a
-  // restart across the far side of the highest. The kept frame is then the
-  // newest, and both are numbered from it.
-  assign kept_sum = {1'b0, a.dist_kept[other]} + {1'b0, seq_window};
+  // A frame at or ahead of the highest that lies less than a quarter of the
+  // space behind the other LAN's kept frame can only follow a restart across
+  // the far side of the highest. The kept frame is then the newest, and both
+  // are numbered from it. The bound is fixed rather than taken from the
+  // window, because a window near half the space would switch the rule off.
+  assign kept_sum = {1'b0, a.dist_kept[other]} + RestartBound;
   assign straddle = ahead_high && a.entry.kept_valid[other] && kept_sum < HalfSpace;
   assign kept_wrap = a.kept_above_high[other] ? a.wrap_down : a.entry.wrap;
 

@@ -85,6 +85,7 @@ package bnl_tables_pkg;
 
   // NODE ENTRY
   localparam int ResyncCount = 4;
+  localparam logic [SeqW:0] RestartBound = (SeqW + 1)'(1) << (SeqW - 2);  // a quarter of the space
 
   typedef struct packed {
     // window and restart state, not visible to software
