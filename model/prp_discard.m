@@ -8,10 +8,10 @@
 -- the resynchronization runs only count frames and set no extended number, so
 -- they are left out too.
 --
--- Network limits, without which no rule can hold: the skew, lost frames
--- included, stays below half the sequence space minus the window, both for a
--- frame sent against the copies still in flight and for a frame received
--- against the newest one received on either LAN; the source sends only while
+-- Network limits, without which no rule can hold: a late copy stays less than
+-- half the sequence space minus the restart bound behind the frame being sent,
+-- lost frames included; a frame received ahead of the newest one received on
+-- either LAN is less than half the space ahead of it; the source sends only while
 -- every copy in flight and every entry is younger than IdCount frames (a
 -- forget time shorter than WrapCount wraps); a node restarts only after its
 -- entries have aged.
@@ -21,6 +21,7 @@ const
   HalfCount: 4;           -- half the sequence space
   WrapCount: 2;           -- wrap count kept modulo this
   Window: 1;              -- in window when the distance is at most this
+  RestartBound: 2;        -- a quarter of the space, as in the RTL
   ChanDepth: 1;           -- frames in flight per LAN; losses on the other LAN add skew
   IdCount: 9;             -- frames a copy or entry may lag the source
   NumSets: 2;
@@ -125,14 +126,14 @@ begin
   return false;
 end;
 
--- The skew in sequence numbers, gaps included, stays below half the space
--- minus the window (4,000 plus 8,192 against 32,768 at full size).
+-- A copy in flight lags the frame sent by less than half the space minus the
+-- restart bound, gaps included (4,000 against 16,384 at full size).
 function skew_allows(s: seq_t): boolean;
 begin
   for l: lan_t do
     for i: 0..ChanDepth-1 do
       if i < chan[l].count then
-        if distance(s, chan[l].slot[i].seq) + Window >= HalfCount then
+        if distance(s, chan[l].slot[i].seq) + RestartBound >= HalfCount then
           return false;
         endif;
       endif;
@@ -268,7 +269,7 @@ begin
       straddle := false;
       for k: lan_t do
         if k != l & !NoStraddle & node.behind_valid[k] then
-          if distance(node.behind_seq[k], m.seq) + Window < HalfCount then
+          if distance(node.behind_seq[k], m.seq) + RestartBound < HalfCount then
             straddle := true;
             node.wrap := ext_wrap(node.behind_seq[k], node.highest, node.wrap);
             node.highest := node.behind_seq[k];
@@ -416,13 +417,13 @@ ruleset r: seq_t do
   end;
 endruleset;
 
--- A frame arrives less than half the space minus the window ahead of the
--- newest frame received, which bounds the frames lost on both LANs in a row.
+-- A frame arrives less than half the space ahead of the newest frame
+-- received, which bounds the frames lost on both LANs in a row.
 -- After a restart the first frame may come at any distance.
 ruleset l: lan_t; admitted: boolean do
   rule "box receives"
     chan[l].count > 0 &
-    (fresh | since_newest + Window < HalfCount + chan[l].slot[0].id)
+    (fresh | since_newest < HalfCount + chan[l].slot[0].id)
   ==>
   begin
     fresh := false;
@@ -436,7 +437,7 @@ ruleset l: lan_t; admitted: boolean do
   -- A frame that could only arrive past the limit is lost instead.
   rule "LAN loses a frame past the limit"
     chan[l].count > 0 &
-    !(fresh | since_newest + Window < HalfCount + chan[l].slot[0].id)
+    !(fresh | since_newest < HalfCount + chan[l].slot[0].id)
   ==>
   begin
     for i: 0..ChanDepth-1 do

@@ -48,6 +48,10 @@ check prp_discard "$root/model/prp_discard.m" pass
 sed 's/^  Window: 1;/  Window: 2;/' "$root/model/prp_discard.m" > "$work/prp_discard_reset.m"
 check prp_discard_reset "$work/prp_discard_reset.m" pass
 
+# A window past half the space, like a SEQ_WINDOW of 65,535.
+sed 's/^  Window: 1;/  Window: 7;/' "$root/model/prp_discard.m" > "$work/prp_discard_wide.m"
+check prp_discard_wide "$work/prp_discard_wide.m" pass
+
 sed 's/^  PlanResync: false;/  PlanResync: true;/' "$root/model/prp_discard.m" > "$work/prp_discard_plan.m"
 check prp_discard_plan "$work/prp_discard_plan.m" fail
 
