@@ -761,18 +761,21 @@ copies of a frame are numbered alike. The numbering works as follows.
 - A frame at or ahead of *h* is numbered from (*w*, *h*), and its extended
   number becomes the node's (*w*, *h*).
 - A frame behind *h* is numbered from (*w*, *h*) and leaves it unchanged. The
-  node keeps it as the latest frame behind *h* of its receiving LAN, one per
-  LAN. Every frame at or ahead of *h* drops both kept frames once it is
-  numbered.
+  node keeps it as the kept frame of its receiving LAN, one per LAN, so the
+  kept frame is the last one to arrive behind *h*, whatever its number. Every
+  frame at or ahead of *h* drops both kept frames once it is numbered.
 - A frame at or ahead of *h* is numbered differently when the other LAN has
-  a kept frame *x* and (*x* - *s*) mod 2\ :sup:`16` < 32,768 -
-  ``SEQ_WINDOW``. Then *x* is numbered from (*w*, *h*), the result becomes
-  the node's (*w*, *h*), and the frame is numbered from that.
+  a kept frame *x* and (*x* - *s*) mod 2\ :sup:`16` < 16,384, the restart
+  bound. Then *x* is numbered from (*w*, *h*), the result becomes the node's
+  (*w*, *h*), and the frame is numbered from that. The frame itself is not
+  kept, even when it lies behind the new *h*.
 
 The last rule covers a restart whose first numbers lie on both sides of the
-point half the space from *h*. Within the limits given under `Drop table`_
-such a pair of frames can only come after a restart, because without one
-the two LANs would be further apart than the skew allows.
+point half the space from *h*. The restart bound is a fixed quarter of the
+space and does not depend on ``SEQ_WINDOW``. Without a restart, *x* lies less
+than 16,384 behind *h* under the limits given under `Drop table`_, and *s*
+lies less than 32,768 ahead of it, so *s* is less than 49,152 ahead of *x*
+and the rule cannot fire.
 
 The window and the resynchronization runs count out-of-window frames and
 follow a restart, and they never change an extended number. A frame is in
@@ -802,9 +805,16 @@ other copy keep matching. While the network keeps to the limits given under
 their order, the losses on either LAN or on both, and the value of
 ``SEQ_WINDOW``. A node that restarts its sequence is followed by the window
 after four agreeing frames, and its copies meet in the drop table from the
-first frame on. A node that restarts within the forget time can meet its own
+first frame on. A node that restarts within ``DROP_FORGET`` can meet its own
 stale entries, and a frame whose extended number matches one is discarded
 and counted as a repeat or a duplicate.
+
+A node that is relearned starts again at *w* = 0. When it was removed while
+its drop entries were still live, by eviction, by an uncorrectable error or
+because ``NODE_FORGET`` is shorter than ``DROP_FORGET``, its new extended
+numbers can match those entries. A matching frame is then discarded as a
+repeat or a duplicate although it was never delivered, until the old entries
+age out.
 
 Drop table
 ~~~~~~~~~~
@@ -847,24 +857,33 @@ it comes, is then delivered a second time.
 
 Each unique LAN frame with a valid trailer reaches the interlink exactly
 once, or twice when its entry was evicted or invalidated by an uncorrectable
-error, both of which are counted. Copies that arrive back to back, even in
+error, both of which are counted. A relearned node is the exception
+described under `Node stage`_. Copies that arrive back to back, even in
 consecutive cycles, see each other's lookup. This holds while the network
 keeps to these limits:
 
-- The skew between the LANs stays below 32,768 - ``SEQ_WINDOW``. It is
-  counted in sequence numbers of one node as sent, lost frames included, and
-  it is taken whenever a frame arrives, from that frame to the newest frame
-  of the node received on either LAN and to the latest one received on the
-  other LAN. A run of frames lost on both LANs therefore counts in full. A
-  LAN that has delivered no frame of the node for the forget time does not
-  count until it delivers again.
-- The forget time is longer than the skew between the LANs in time.
-- The forget time is shorter than 256 sequence wraps of the fastest node.
+- A late copy, which is a frame that arrives after a newer frame of the same
+  node has arrived on either LAN, lags the newest frame received by less
+  than 16,384 frames (half the space less the restart bound). The lag is
+  counted in frames of the node as sent, lost frames included. Only late
+  copies are bounded. A LAN that stops delivering, for any length of time,
+  is within the limits, and so is a LAN that comes back with frames no older
+  than this.
+- A run of frames of one node lost on both LANs is shorter than 32,768
+  frames. A longer run makes the next frame come behind *h*, and it can then
+  match a stale entry of a frame one wrap earlier.
+- ``DROP_FORGET`` is longer than the skew between the LANs in time.
+- ``DROP_FORGET`` is shorter than 256 sequence wraps of the fastest node.
   A node sending 64-byte frames at full rate wraps every 4.4 ms, so the limit
   is 1.1 s.
 - A node restarts its sequence only after its entries have aged out, so no
   copy of a frame from before the restart is still on its way. Such a late
   copy can be numbered a wrap apart from its first copy and delivered twice.
+  The lag of a late copy after a restart is counted in frames sent since the
+  restart, which is the modular difference of the new numbers.
+
+Every comparison of the numbering rules is made on 16-bit distances taken modulo
+2\ :sup:`16` and compared as plain non-negative numbers.
 
 Errors and recovery
 -------------------
