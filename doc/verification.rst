@@ -1777,18 +1777,40 @@ Discard rules and throughput
   test fails on the check, made in every top-level test, that the rules never
   number the two copies of a frame apart.
 - The restart rule of the node stage takes a frame ahead of the highest
-  that lies less than 32,768 - ``SEQ_WINDOW`` behind the other LAN's kept
-  frame for the first frame after a restart. That it never fires without a
-  restart rests on the skew limit's clause on the other LAN's latest frame,
-  which the interface note argues. The discard model cannot reach that
-  distance at its cut size. ``top_both_lose`` and
-  ``top_both_lose_window_1`` are built to make the rule fire after a
-  restart, and no test drives a case without one that comes close.
-- A run of frames lost on both LANs longer than the skew limit is outside
-  the limits. The box then numbers the node's next frames as after a restart,
-  and a frame can match a stale entry of the frame one wrap earlier, as it
-  would in a box keyed on the bare sequence number. No model or test covers
-  this case.
+  that lies less than 16,384 behind the other LAN's kept frame for the first
+  frame after a restart. That it never fires without a restart rests on the
+  late-copy limit (a kept frame less than 16,384 behind the highest, a frame
+  less than 32,768 ahead of it), which the interface note argues. The
+  discard model cannot reach that distance at its cut size.
+  ``top_both_lose`` and ``top_both_lose_window_1`` are built to make the rule
+  fire after a restart, and no test drives a case without one that comes
+  close.
+- A late copy that lags the newest frame by 32,768 or more is outside the
+  limits, and the box then delivers frames twice where a box keyed on the
+  bare sequence number would not. This happens when a run lost on both LANs
+  and the lag of the copies still in flight add up to half the space. At a
+  window of 1, with frames 1,001 to 33,760 lost on both LANs and LAN B
+  delivering its copies of 990 to 1,000 after LAN A's 33,761, those copies
+  come ahead of the highest and are numbered a wrap apart from their LAN A
+  copies. No test drives this case. The limit of 16,384 leaves margin below
+  it.
+- A run of frames lost on both LANs of 32,768 or more is outside the limits.
+  The box then numbers the node's next frames a wrap low, and a frame can
+  match a stale entry of the frame one wrap earlier, as it would in a box
+  keyed on the bare sequence number. No model or test covers this case.
+- A relearned node starts its wrap count at 0 while its drop entries can
+  still be live. This follows a node eviction, an uncorrectable node entry,
+  or a ``NODE_FORGET`` shorter than ``DROP_FORGET``, which no limit forbids.
+  For a full-rate node with LAN B dead whose entry is lost 3.5 wraps in, the
+  relearned numbers (0, 32,768) onward match the node's own live entries
+  from wrap 0, and its frames are discarded as same-LAN repeats until those
+  entries age out. With both LANs up, a late copy after the relearn is
+  delivered twice and counted only as a node eviction. A box keyed on the
+  bare sequence number fails alike. A starting wrap count taken from a
+  box-wide counter that advances at every learn would separate most cases,
+  and a limit ``DROP_FORGET`` < ``NODE_FORGET`` would cover the aging case.
+  Neither has been built or tested, and no test drives a relearn with live
+  drop entries.
 - The node entry grew by 34 bits (the window base and a kept frame per LAN,
   less the run candidates' wrap counts), which widens the node table's bank
   word. Synthesis, layout and the equivalence runs of the README were made
