@@ -598,3 +598,59 @@ tests were written from the interface note.
      - ``bufmgr_core_reset``, the ``bufmgr`` tests, ``top_reset_core``,
        ``top_reset_core_short`` (a reset of one cycle), ``top_reset_core_host``,
        ``top_seq_core_reset`` and ``make pnr``
+   * - DR-45
+     - ``SEQ_WINDOW`` at 32,767 or above made the restart bound of
+       32,768 - ``SEQ_WINDOW`` zero or negative, so the restart rule never
+       fired and the skew limit vanished. At a window of 65,535 a node that
+       goes quiet after 1,000 and restarts at 33,763, with LAN A losing the
+       first eight frames and LAN B 100 frames behind, had LAN A's frames
+       numbered wrap 255 and LAN B's wrap 0, and 52 frames reached the
+       interlink twice, uncounted. Any window above 28,768 also took the skew
+       limit below the 4,000 frames required.
+     - high
+     - The restart bound is a fixed 16,384, a quarter of the space
+       (``RestartBound``), and the window no longer enters the numbering or
+       its limits.
+     - ``tables_decide_quiet_restart`` (fails on the earlier rule with 93
+       checks, passes now), ``make model`` with ``prp_discard`` at windows
+       of 1, 2 and 7
+   * - DR-46
+     - The skew limit's clause on the other LAN's latest frame ruled out an
+       ordinary single-LAN failure. With LAN B dead after frame 999 at the
+       reset window, LAN A's 17,383 already broke it, 1.1 ms into the
+       failure of a full-rate node, although the rule numbers such traffic
+       correctly.
+     - high
+     - Only a late copy is bounded, to less than 16,384 frames behind the
+       newest frame received. A LAN that stops delivering is within the
+       limits for any length of time.
+     - ``make model``, in which a LAN can lose any run of frames, and
+       ``top_lan_b_dead`` (600 frames). No test keeps one LAN dead for more
+       than 16,384 frames.
+   * - DR-47
+     - A relearned node starts its wrap count at 0 while its drop entries
+       can still be live, after a node eviction, an uncorrectable node entry
+       or a ``NODE_FORGET`` below ``DROP_FORGET``. For a full-rate node with
+       LAN B dead whose entry is lost 3.5 wraps in, the relearned (0, 32,768)
+       matches its own entry from wrap 0, and the frames after it are
+       discarded as repeats until the old entries age.
+     - high
+     - None yet. The outcome is stated in the interface note and listed
+       under Known issues. A starting wrap count from a box-wide learn
+       counter, with ``DROP_FORGET`` < ``NODE_FORGET`` as a limit, is the
+       proposed fix.
+     - Not yet written
+   * - DR-48
+     - Runs lost on both LANs counted in full against the skew limit, which
+       ruled out plain two-LAN outages that the rule numbers correctly. The
+       rule does fail when such a run and the lag of copies still in flight
+       add up to half the space. At a window of 1, frames 1,001 to 33,760
+       lost on both LANs and LAN B's copies of 990 to 1,000 after LAN A's
+       33,761 are numbered a wrap apart, where a bare key delivers each
+       once.
+     - medium
+     - A run lost on both LANs counts only through the lag of a late copy
+       across it, and a run alone is bounded at 32,768 frames. The failing
+       case is outside the late-copy limit and is listed under Known issues.
+     - ``make model``, ``tables_decide_both_lose``,
+       ``tables_decide_both_lose_random``. No test drives the failing case.
