@@ -1272,8 +1272,11 @@ Both are explored exhaustively.
 
 To finish within the limit, the discard model was cut to a 3-bit sequence
 number, a drop table of two sets of one way, and one frame in flight per
-LAN. It runs at a window of 1 and at a window of 2, a quarter of the space
-like the reset value of ``SEQ_WINDOW``. The window and the resynchronization
+LAN, with a restart bound of 2, a quarter of the space as in the RTL. It runs
+at windows of 1, 2 (a quarter of the space, like the reset value of
+``SEQ_WINDOW``) and 7 (past half the space, like 65,535). The window enters
+neither the numbering nor the limits, so the three runs explore the same
+states. The window and the resynchronization
 runs are left out, because they only count frames and never change an
 extended number. The two LANs are a scalarset, so states are explored up to
 their swap.
@@ -1281,24 +1284,24 @@ their swap.
 The cut leaves out two things that matter at full size. At the cut size a
 late copy and a jump ahead together never reach the distance at which the
 restart rule takes a frame for a restart, so the model cannot show the rule
-firing without a restart. The skew limit on the other LAN's latest frame
-excludes that at full size, which the interface note argues and no run
-checks. Skew between the two LANs' latest frames beyond the frames in flight
+firing without a restart. The late-copy limit excludes that at full size,
+which the interface note argues and no run checks. Skew between the two LANs' latest frames beyond the frames in flight
 is not modelled either.
 
 =================================  ============================  =======  =========
 Model (``make model``)             Result                         States  Time
 =================================  ============================  =======  =========
-``decision_pipe``                  no error, complete            564,015  131 s
-``prp_discard``, window 1          no error, complete            615,182  138 s
-``prp_discard``, window 2          no error, complete            266,370  57 s
-``prp_discard``, ``PlanResync``    counterexample, as expected     2,990  1 s
-``prp_discard``, ``NoStraddle``    counterexample, as expected   194,445  45 s
+``decision_pipe``                  no error, complete            564,015  42 s
+``prp_discard``, window 1          no error, complete            266,370  30 s
+``prp_discard``, window 2          no error, complete            266,370  26 s
+``prp_discard``, window 7          no error, complete            266,370  24 s
+``prp_discard``, ``PlanResync``    counterexample, as expected    56,651  4 s
+``prp_discard``, ``NoStraddle``    counterexample, as expected   218,182  23 s
 =================================  ============================  =======  =========
 
-The figures are from one ``make model`` run with the verifiers on three
-threads, on a shared machine whose load average stayed near 60 on eight
-cores. With several threads the search order varies, so the variants' state
+The figures are from one run of ``model/run.sh``, the script behind ``make
+model``, with the verifiers on three threads, on a shared machine whose load
+average was near 35 on eight cores. With several threads the search order varies, so the variants' state
 counts and traces differ from run to run.
 
 The ``PlanResync`` counterexample is repeated by the directed test
