@@ -545,7 +545,8 @@ tests were written from the interface note.
        restart whose first frames lie on both sides of the far side of the
        highest is caught by keeping each LAN's latest frame behind the
        highest and numbering from it the other LAN's frame that lies just
-       behind it. The skew limit now counts runs lost on both LANs.
+       behind it. The skew limit now counts runs lost on both LANs (narrowed
+       to late copies in DR-48).
      - ``tables_decide_both_lose``, ``tables_decide_both_lose_random``,
        ``tables_decide_straddle``, and ``prp_discard.m`` at windows of 1
        and 2 with losses on both LANs and a restart
