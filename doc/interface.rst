@@ -882,8 +882,8 @@ keeps to these limits:
   The lag of a late copy after a restart is counted in frames sent since the
   restart, which is the modular difference of the new numbers.
 
-Every comparison of the numbering rules is made on 16-bit distances taken modulo
-2\ :sup:`16` and compared as plain non-negative numbers.
+Every comparison of the numbering rules is made on a 16-bit distance taken
+modulo 2\ :sup:`16`, compared as a plain non-negative number.
 
 Errors and recovery
 -------------------
