@@ -1781,8 +1781,9 @@ Discard rules and throughput
   number the two copies of a frame apart.
 - ``top_both_out_of_window`` fails. It restarts a node seven times at a
   window of 512 without waiting for its entries to age, which is outside the
-  restart limit. At the restart from 40,000 to 10,000 the other LAN's kept
-  frame lies 30,011 ahead of the new frame. The earlier bound of 32,768 -
+  restart limit. At the restart from 40,000 to 10,000 the frames from 40,000
+  on are kept behind the highest of 1,000, about 30,000 ahead of the new
+  frame (worked from the rule, not traced). The earlier bound of 32,768 -
   ``SEQ_WINDOW`` (32,256 here) took that for a restart across the far side,
   and the fixed bound of 16,384 does not. Every delivery and counter of the
   test still matches, but its closing check of the node entry reads highest
