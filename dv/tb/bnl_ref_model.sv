@@ -267,7 +267,7 @@ package bnl_ref_model;
         // extended number
         if (ahead(seq, node.highest) || seq == node.highest) begin
           if (node.kept_valid[other] &&
-              int'(16'(node.kept[other] - seq)) < 32768 - seq_window) begin
+              int'(16'(node.kept[other] - seq)) < 16384) begin
             {node.wrap, node.highest} = extend(node.wrap, node.highest, node.kept[other]);
             extended = extend(node.wrap, node.highest, seq);
           end else begin
