@@ -1779,17 +1779,6 @@ Discard rules and throughput
   frames by the same rule and predicts the three second deliveries, and the
   test fails on the check, made in every top-level test, that the rules never
   number the two copies of a frame apart.
-- ``top_both_out_of_window`` fails. It restarts a node seven times at a
-  window of 512 without waiting for its entries to age, which is outside the
-  restart limit. At the restart from 40,000 to 10,000 the frames from 40,000
-  on are kept behind the highest of 1,000, about 30,000 ahead of the new
-  frame (worked from the rule, not traced). The earlier bound of 32,768 -
-  ``SEQ_WINDOW`` (32,256 here) took that for a restart across the far side,
-  and the fixed bound of 16,384 does not. Every delivery and counter of the
-  test still matches, but its closing check of the node entry reads highest
-  50,031 with wrap 0, where the testbench model, which follows an older
-  numbering, has wrap 255. The check needs the model to number by the
-  interface note, or the test to keep to the restart limit.
 - The restart rule of the node stage takes a frame ahead of the highest
   that lies less than 16,384 behind the other LAN's kept frame for the first
   frame after a restart. That it never fires without a restart rests on the
