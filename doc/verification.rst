@@ -1321,8 +1321,11 @@ Both are explored exhaustively.
 
 To finish within the limit, the discard model was cut to a 3-bit sequence
 number, a drop table of two sets of one way, and one frame in flight per
-LAN. It runs at a window of 1 and at a window of 2, a quarter of the space
-like the reset value of ``SEQ_WINDOW``. The window and the resynchronization
+LAN, with a restart bound of 2, a quarter of the space as in the RTL. It runs
+at windows of 1, 2 (a quarter of the space, like the reset value of
+``SEQ_WINDOW``) and 7 (past half the space, like 65,535). The window enters
+neither the numbering nor the limits, so the three runs explore the same
+states. The window and the resynchronization
 runs are left out, because they only count frames and never change an
 extended number. The two LANs are a scalarset, so states are explored up to
 their swap.
@@ -1330,24 +1333,24 @@ their swap.
 The cut leaves out two things that matter at full size. At the cut size a
 late copy and a jump ahead together never reach the distance at which the
 restart rule takes a frame for a restart, so the model cannot show the rule
-firing without a restart. The skew limit on the other LAN's latest frame
-excludes that at full size, which the interface note argues and no run
-checks. Skew between the two LANs' latest frames beyond the frames in flight
+firing without a restart. The late-copy limit excludes that at full size,
+which the interface note argues and no run checks. Skew between the two LANs' latest frames beyond the frames in flight
 is not modelled either.
 
 =================================  ============================  =======  =========
 Model (``make model``)             Result                         States  Time
 =================================  ============================  =======  =========
-``decision_pipe``                  no error, complete            564,015  131 s
-``prp_discard``, window 1          no error, complete            615,182  138 s
-``prp_discard``, window 2          no error, complete            266,370  57 s
-``prp_discard``, ``PlanResync``    counterexample, as expected     2,990  1 s
-``prp_discard``, ``NoStraddle``    counterexample, as expected   194,445  45 s
+``decision_pipe``                  no error, complete            564,015  42 s
+``prp_discard``, window 1          no error, complete            266,370  30 s
+``prp_discard``, window 2          no error, complete            266,370  26 s
+``prp_discard``, window 7          no error, complete            266,370  24 s
+``prp_discard``, ``PlanResync``    counterexample, as expected    56,651  4 s
+``prp_discard``, ``NoStraddle``    counterexample, as expected   218,182  23 s
 =================================  ============================  =======  =========
 
-The figures are from one ``make model`` run with the verifiers on three
-threads, on a shared machine whose load average stayed near 60 on eight
-cores. With several threads the search order varies, so the variants' state
+The figures are from one run of ``model/run.sh``, the script behind ``make
+model``, with the verifiers on three threads, on a shared machine whose load
+average was near 35 on eight cores. With several threads the search order varies, so the variants' state
 counts and traces differ from run to run.
 
 The ``PlanResync`` counterexample is repeated by the directed test
@@ -1831,18 +1834,40 @@ Discard rules and throughput
   test fails on the check, made in every top-level test, that the rules never
   number the two copies of a frame apart.
 - The restart rule of the node stage takes a frame ahead of the highest
-  that lies less than 32,768 - ``SEQ_WINDOW`` behind the other LAN's kept
-  frame for the first frame after a restart. That it never fires without a
-  restart rests on the skew limit's clause on the other LAN's latest frame,
-  which the interface note argues. The discard model cannot reach that
-  distance at its cut size. ``top_both_lose`` and
-  ``top_both_lose_window_1`` are built to make the rule fire after a
-  restart, and no test drives a case without one that comes close.
-- A run of frames lost on both LANs longer than the skew limit is outside
-  the limits. The box then numbers the node's next frames as after a restart,
-  and a frame can match a stale entry of the frame one wrap earlier, as it
-  would in a box keyed on the bare sequence number. No model or test covers
-  this case.
+  that lies less than 16,384 behind the other LAN's kept frame for the first
+  frame after a restart. That it never fires without a restart rests on the
+  late-copy limit (a kept frame less than 16,384 behind the highest, a frame
+  less than 32,768 ahead of it), which the interface note argues. The
+  discard model cannot reach that distance at its cut size.
+  ``top_both_lose`` and ``top_both_lose_window_1`` are built to make the rule
+  fire after a restart, and no test drives a case without one that comes
+  close.
+- A late copy that lags the newest frame by 32,768 or more is outside the
+  limits, and the box then delivers frames twice where a box keyed on the
+  bare sequence number would not. This happens when a run lost on both LANs
+  and the lag of the copies still in flight add up to half the space. At a
+  window of 1, with frames 1,001 to 33,760 lost on both LANs and LAN B
+  delivering its copies of 990 to 1,000 after LAN A's 33,761, those copies
+  come ahead of the highest and are numbered a wrap apart from their LAN A
+  copies. No test drives this case. The limit of 16,384 leaves margin below
+  it.
+- A run of frames lost on both LANs of 32,768 or more is outside the limits.
+  The box then numbers the node's next frames a wrap low, and a frame can
+  match a stale entry of the frame one wrap earlier, as it would in a box
+  keyed on the bare sequence number. No model or test covers this case.
+- A relearned node starts its wrap count at 0 while its drop entries can
+  still be live. This follows a node eviction, an uncorrectable node entry,
+  or a ``NODE_FORGET`` shorter than ``DROP_FORGET``, which no limit forbids.
+  For a full-rate node with LAN B dead whose entry is lost 3.5 wraps in, the
+  relearned numbers (0, 32,768) onward match the node's own live entries
+  from wrap 0, and its frames are discarded as same-LAN repeats until those
+  entries age out. With both LANs up, a late copy after the relearn is
+  delivered twice and counted only as a node eviction. A box keyed on the
+  bare sequence number fails alike. A starting wrap count taken from a
+  box-wide counter that advances at every learn would separate most cases,
+  and a limit ``DROP_FORGET`` < ``NODE_FORGET`` would cover the aging case.
+  Neither has been built or tested, and no test drives a relearn with live
+  drop entries.
 - The node entry grew by 34 bits (the window base and a kept frame per LAN,
   less the run candidates' wrap counts), which widens the node table's bank
   word. Synthesis, layout and the equivalence runs of the README were made
