@@ -48,6 +48,7 @@ module bnl_bufmgr_audit
   localparam int PipeDepth = 2;
 
   audit_state_e                           state;
+  logic         [                   31:0] interval_q;
   logic         [                   31:0] countdown;
   logic         [                CellW:0] walk_index;
   logic                                   walk_end;
@@ -69,6 +70,14 @@ module bnl_bufmgr_audit
   assign sweep_end = (sweep_word == (WordIndexW + 1)'(NumWords));
   assign sweeping  = (state != AUDIT_WAIT);
 
+  // INTERVAL
+  // The interval is copied into the unit before the compare, because the input
+  // port leaves too little of the cycle. The copy is also taken during reset,
+  // so a non-zero interval still starts a sweep right after reset.
+  always_ff @(posedge clk) begin
+    interval_q <= interval;
+  end
+
   // SWEEP SEQUENCE
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -81,13 +90,17 @@ module bnl_bufmgr_audit
     end else begin
       case (state)
         AUDIT_WAIT: begin
-          // A shorter interval written during the wait takes effect at once,
-          // because the countdown was loaded with the old value.
-          if (countdown > interval) begin
-            countdown <= interval;
+          // A countdown at or above the interval is clamped one below it. This
+          // is the plain decrement in steady state, and it makes a shorter
+          // interval give the same countdown as if it had been seen a cycle
+          // earlier without the copy.
+          if (interval_q == '0) begin
+            countdown <= '0;
+          end else if (countdown >= interval_q) begin
+            countdown <= interval_q - 1'b1;
           end else if (countdown != '0) begin
             countdown <= countdown - 1'b1;
-          end else if (interval != '0) begin
+          end else begin
             state <= AUDIT_WALK;
             walk_index <= '0;
             tainted <= 1'b0;
@@ -114,8 +127,9 @@ module bnl_bufmgr_audit
           end
         end
         AUDIT_FINISH: begin
+          // The first wait cycle clamps the countdown to the copied interval.
           state <= AUDIT_WAIT;
-          countdown <= interval;
+          countdown <= '1;
         end
         default: state <= AUDIT_WAIT;
       endcase
