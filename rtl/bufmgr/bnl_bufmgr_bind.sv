@@ -28,6 +28,8 @@ bind bnl_bufmgr bnl_bufmgr_checker u_checker (
     .audit_tainted(u_audit.tainted),
     .audit_request(desc_valid[TagAudit]),
     .audit_found(u_audit.r1_valid),
+    .audit_sweeping(u_audit.sweeping),
+    .audit_interval(cfg.cfg.audit_interval),
     .reclaim_bits(reclaim_bits),
     .reclaim_count(reclaim_count),
     .release_outstanding(u_release.outstanding),

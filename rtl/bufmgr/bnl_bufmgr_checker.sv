@@ -40,6 +40,8 @@ module bnl_bufmgr_checker
     input logic                                           audit_tainted,
     input logic                                           audit_request,
     input logic                                           audit_found,
+    input logic                                           audit_sweeping,
+    input logic        [              31:0]               audit_interval,
     input logic        [         WordW-1:0]               reclaim_bits,
     input logic        [ ReclaimCountW-1:0]               reclaim_count,
     input logic        [  OutstandingW-1:0]               release_outstanding,
@@ -179,6 +181,43 @@ module bnl_bufmgr_checker
       reclaim_valid |-> int'(reclaim_count) == $countones(
       reclaim_bits
   ) && reclaim_bits != '0);
+
+  // SWEEP SPACING
+  // With the interval unchanged since the previous sweep ended, the wait lasts
+  // one cycle more than the interval. After a reset a sweep starts at once.
+  logic [32:0] wait_cycles;
+  logic [31:0] interval_last;
+  logic        interval_steady;
+  logic        sweep_seen;
+  logic        sweeping_last;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      wait_cycles <= '0;
+      interval_last <= audit_interval;
+      interval_steady <= 1'b1;
+      sweep_seen <= 1'b0;
+      // The audit takes its reset a cycle after the checker, so a sweep can
+      // start as the reset arrives. It is not taken for a start.
+      sweeping_last <= 1'b1;
+    end else begin
+      interval_last <= audit_interval;
+      sweeping_last <= audit_sweeping;
+      if (audit_sweeping) begin
+        wait_cycles <= '0;
+        interval_steady <= 1'b1;
+        sweep_seen <= 1'b1;
+      end else begin
+        wait_cycles <= wait_cycles + 1'b1;
+        if (audit_interval != interval_last) interval_steady <= 1'b0;
+      end
+    end
+  end
+
+  a_sweep_spacing :
+  assert property (@(posedge clk) disable iff (rst)
+      audit_sweeping && !sweeping_last && interval_steady |->
+      wait_cycles == (sweep_seen ? {1'b0, interval_last} + 1'b1 : 33'd1));
 
   // Every cell of a live frame is marked before the audit frees anything.
   cell_t [NumCells-1:0][MaxCellsPerFrame-1:0] frame_cells;
