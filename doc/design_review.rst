@@ -688,3 +688,20 @@ tests were written from the interface note.
        case is outside the late-copy limit and is listed under Known issues.
      - ``make model``, ``tables_decide_both_lose``,
        ``tables_decide_both_lose_random``. No test drives the failing case.
+   * - DR-51
+     - With the registers reset from a local copy, the layout of the buffer
+       manager still missed WC setup by 12.4 ps (31.4 ps in all), from the
+       audit interval input through the 32-bit compare with the countdown.
+       The input arrives after 40% of the period, which leaves too little
+       for the compare and the countdown's load select.
+     - medium
+     - The audit registers the interval before any compare or add. In the
+       wait, a countdown at or above the registered interval is set one
+       below it, which is the plain decrement while the interval holds and
+       gives a shorter interval the same countdown as before. A finished
+       sweep loads all ones, so the first wait cycle takes the interval. A
+       change from or to zero reaches the audit one cycle later than the
+       rest of a commit (see Known issues in the verification note).
+     - The ``bufmgr`` tests with ``a_sweep_spacing``, ``top_audit_traffic``,
+       ``top_lan_b_fail_live_audit``, ``top_commit_pending``,
+       ``bnl_bufmgr_audit.sby`` and ``make pnr`` (WC setup met by 24.8 ps)

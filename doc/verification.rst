@@ -1167,6 +1167,10 @@ assertions in ``bnl_bufmgr_checker.sv`` and ``bnl_bufmgr_fifo_checker.sv``
 ``a_reclaim_in_sweep``, ``a_reclaim_count``, ``a_live_frames_marked``,
 ``a_release_room``, ``a_release_handles`` and ``a_pointers``), beside
 ``a_conservation``, ``a_free_count`` and the rules listed in the harness.
+The checker also times the sweeps (``a_sweep_spacing``). With the interval
+unchanged since the last sweep ended, the audit must wait exactly one cycle
+more than the interval, and after a reset it must start in the second cycle.
+A sweep after a change of the interval is not checked.
 The checker keeps the cells of the last descriptor committed per handle, so
 the rules on live frames are checked there too (``a_live_cells_allocated``,
 ``a_release_spares_live``, ``a_reclaim_spares_live``). The rest need the
@@ -1505,20 +1509,20 @@ Each row below is one run of ``make pnr`` on this tree, with ``NUM_CORES`` at
 2 and four runs at a time on a shared machine, so the wall times are rough.
 Cells are counted after layout without fill, tap and decap cells, and the
 slack columns give the worst slack and the total negative slack in
-picoseconds. Eleven of the twelve units pass. The buffer manager misses WC
-setup by 12.4 ps (total negative slack 31.4 ps).
+picoseconds. All twelve units pass, and the decision pipeline's flat run
+fails.
 
 The buffer manager's row is from a later run of the same steps for that
-unit alone, with ``NUM_CORES`` at 3 on a machine with a load average near 65,
-so its wall time is not comparable with the others. Before its owed masks
-were pipelined it missed by 50.7 ps (total 101.4 ps), from the enqueue
-FIFO's handles to the release flags. The pipelined masks left one failing
-path, 5.6 ps short, from the reset input to the writers' room output (82,131
-cells were 83,853 then). With the registers reset from a local copy, that
-path meets and the worst is now the audit interval, from the configuration
-input through the 32-bit compare with the countdown to its register, 12.4 ps
-short. Registering the interval before the compare is the next change, and
-it has not been made or laid out.
+unit alone, with ``NUM_CORES`` at 3 on a machine with a load average between
+8 and 30, so its wall time is not comparable with the others. It took three
+changes to close. Before its owed masks were pipelined it missed WC setup by
+50.7 ps (total 101.4 ps), from the enqueue FIFO's handles to the release
+flags. The pipelined masks left one path 5.6 ps short (83,853 cells), from
+the reset input to the writers' room output. With the registers reset from
+a local copy the worst path was the audit interval, from the configuration
+input through the 32-bit compare with the countdown, 12.4 ps short (total
+31.4 ps, 82,131 cells). With the interval registered in the audit before
+the compare (DR-51), the unit meets WC setup with 24.8 ps to spare.
 
 The proxy table at 512 entries replaces the 128-entry run in ``make pnr``
 and passes with half its cells. It was run with ``NUM_CORES`` at 3 on a
@@ -1538,7 +1542,7 @@ Unit                         Cells  Macros  WC setup        WC hold     BC setup
 ``bnl_editor``              31,709       0  136.3 / 0.0     43.3 / 0.0  230.8 / 0.0  24.0 / 0.0    0  0.9 min    pass
 ``bnl_mgmt``                36,546       2  38.9 / 0.0      43.4 / 0.0  210.1 / 0.0  10.4 / 0.0    0  1.1 min    pass
 drop table, 1,024 entries   49,874       8  90.2 / 0.0      29.5 / 0.0  594.9 / 0.0  18.3 / 0.0    0  1.6 min    pass
-``bnl_bufmgr``, 64 KiB      82,131       9  -12.4 / -31.4   51.3 / 0.0  193.6 / 0.0  2.4 / 0.0     0  38.5 min   fail
+``bnl_bufmgr``, 64 KiB      83,443       9  24.8 / 0.0      58.5 / 0.0  204.3 / 0.0  5.6 / 0.0     0  8.2 min    pass
 ``bnl_fwd``                 79,407       0  166.9 / 0.0     58.0 / 0.0  248.3 / 0.0  26.5 / 0.0    0  1.7 min    pass
 proxy table, 128 entries    85,475       0  63.4 / 0.0      49.1 / 0.0  582.7 / 0.0  17.4 / 0.0    0  2.1 min    pass
 proxy table, 512 entries    41,339       8  154.2 / 0.0     44.9 / 0.0  618.6 / 0.0  20.6 / 0.0    0  20.5 min   pass
@@ -1626,7 +1630,7 @@ Results of ``make eq`` (with ``EQ_PNR_DIR`` set to the folder of the layout
 runs) are listed below, for the layouts that ``make pnr`` made of the RTL of
 this tree. The buffer manager's row is from a later run of ``make eq`` with
 ``EQ_UNITS`` set to that unit alone, on the layout in its row of Unit
-layouts, on a machine with a load average near 65. Every unit of
+layouts, on a machine with a load average near 17. Every unit of
 ``PNR_UNITS`` but the decision pipeline had a routed netlist and passed. The
 decision pipeline's layout fails and is of the earlier RTL, so it has no
 proof. The node
@@ -1714,10 +1718,10 @@ repository.
      - on
    * - ``bufmgr``
      - ``bnl_bufmgr``
-     - 82,131, 9
-     - ``8f6486cf8c83``
+     - 83,443, 9
+     - ``65c0cbbae9ab``
      - pass
-     - 57 s
+     - 33 s
      - on
    * - ``fwd``
      - ``bnl_fwd``
@@ -1997,10 +2001,12 @@ Implementation
   units are timed only by synthesis. Each unit's ports take 40% of the
   period on either side, as the pins of ``bnl_top`` do, which has not been
   checked against the units' real neighbours.
-- The buffer manager's layout misses WC setup by 12.4 ps (``make pnr``,
-  Unit layouts), on the path from the audit interval input to the audit's
-  countdown, so it fails, and the release check of no negative slack is not
-  met.
+- The audit takes up a committed interval one cycle after the rest of the
+  configuration, where the interface note gives one cycle for a commit. A
+  shorter interval still gives the same countdown as before. A change from
+  zero starts the sweep one cycle later, and a stop that lands in the cycle
+  a sweep starts lets that sweep run. No test checks the cycle at which a
+  changed interval is taken up.
 - On both builds the core clock passes synthesis only by the synthesis
   estimate of the layout (``make synth`` and ``make synth-pnr``). Timed with
   ideal clocks and wires by fan-out alone the worst paths miss, so a layout
@@ -2016,6 +2022,5 @@ Release
 ~~~~~~~
 
 Release 1.0 is not tagged. Every feature of the requirements is present,
-but the buffer manager's negative setup slack, the layout of the decision
-pipeline and of the whole block, and the two surviving planted
-faults stand against it.
+but the layout of the decision pipeline and of the whole block, and the
+two surviving planted faults stand against it.
