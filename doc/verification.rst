@@ -1522,7 +1522,10 @@ the reset input to the writers' room output. With the registers reset from
 a local copy the worst path was the audit interval, from the configuration
 input through the 32-bit compare with the countdown, 12.4 ps short (total
 31.4 ps, 82,131 cells). With the interval registered in the audit before
-the compare (DR-51), the unit meets WC setup with 24.8 ps to spare.
+the compare (DR-51), the unit meets WC setup with 24.8 ps to spare. That
+run and its ``make eq`` row are of the RTL before the record queue's hold
+output (``records_high``) was added, and the layout of the current RTL has
+no result yet.
 
 The proxy table at 512 entries replaces the 128-entry run in ``make pnr``
 and passes with half its cells. It was run with ``NUM_CORES`` at 3 on a
