@@ -704,4 +704,4 @@ tests were written from the interface note.
        rest of a commit (see Known issues in the verification note).
      - The ``bufmgr`` tests with ``a_sweep_spacing``, ``top_audit_traffic``,
        ``top_lan_b_fail_live_audit``, ``top_commit_pending``,
-       ``bnl_bufmgr_audit.sby`` and ``make pnr`` (WC setup met by 24.8 ps)
+       ``bnl_bufmgr_audit.sby`` and ``make pnr`` (WC setup met by 20.0 ps)

@@ -1522,10 +1522,10 @@ the reset input to the writers' room output. With the registers reset from
 a local copy the worst path was the audit interval, from the configuration
 input through the 32-bit compare with the countdown, 12.4 ps short (total
 31.4 ps, 82,131 cells). With the interval registered in the audit before
-the compare (DR-51), the unit meets WC setup with 24.8 ps to spare. That
-run and its ``make eq`` row are of the RTL before the record queue's hold
-output (``records_high``) was added, and the layout of the current RTL has
-no result yet.
+the compare (DR-51), the unit meets WC setup with 20.0 ps to spare. The
+``make eq`` row is of a layout of the RTL before the record queue's hold
+output (``records_high``) was added (83,443 cells, WC setup 24.8 ps), and
+the current layout has no equivalence result yet.
 
 The proxy table at 512 entries replaces the 128-entry run in ``make pnr``
 and passes with half its cells. It was run with ``NUM_CORES`` at 3 on a
@@ -1545,7 +1545,7 @@ Unit                         Cells  Macros  WC setup        WC hold     BC setup
 ``bnl_editor``              31,709       0  136.3 / 0.0     43.3 / 0.0  230.8 / 0.0  24.0 / 0.0    0  0.9 min    pass
 ``bnl_mgmt``                36,546       2  38.9 / 0.0      43.4 / 0.0  210.1 / 0.0  10.4 / 0.0    0  1.1 min    pass
 drop table, 1,024 entries   49,874       8  90.2 / 0.0      29.5 / 0.0  594.9 / 0.0  18.3 / 0.0    0  1.6 min    pass
-``bnl_bufmgr``, 64 KiB      83,443       9  24.8 / 0.0      58.5 / 0.0  204.3 / 0.0  5.6 / 0.0     0  8.2 min    pass
+``bnl_bufmgr``, 64 KiB      83,703       9  20.0 / 0.0      42.1 / 0.0  196.1 / 0.0  6.2 / 0.0     0  5.4 min    pass
 ``bnl_fwd``                 79,407       0  166.9 / 0.0     58.0 / 0.0  248.3 / 0.0  26.5 / 0.0    0  1.7 min    pass
 proxy table, 128 entries    85,475       0  63.4 / 0.0      49.1 / 0.0  582.7 / 0.0  17.4 / 0.0    0  2.1 min    pass
 proxy table, 512 entries    41,339       8  154.2 / 0.0     44.9 / 0.0  618.6 / 0.0  20.6 / 0.0    0  20.5 min   pass
