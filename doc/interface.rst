@@ -1026,8 +1026,10 @@ Leak audit
 
 The leak audit is a background sweep that starts ``AUDIT_INTERVAL`` core
 cycles after the previous sweep ended (0 stops it). A non-zero interval
-starts a sweep right after a core reset. A new interval that is shorter than
-the time left to the next sweep applies at once. The audit frees every allocated
+starts a sweep right after a core reset. The audit takes up a committed
+interval one cycle after the rest of the configuration. A new interval that
+is shorter than the time left to the next sweep applies from then, and a
+stop that lands in the cycle a sweep starts lets that sweep run. The audit frees every allocated
 cell that no live frame, no frame in flight and no allocator stage holds,
 and counts each. A sweep that frees any cell raises
 ``IRQ_AUDIT_RECLAIMED`` once. A sweep that

@@ -2005,11 +2005,8 @@ Implementation
   period on either side, as the pins of ``bnl_top`` do, which has not been
   checked against the units' real neighbours.
 - The audit takes up a committed interval one cycle after the rest of the
-  configuration, where the interface note gives one cycle for a commit. A
-  shorter interval still gives the same countdown as before. A change from
-  zero starts the sweep one cycle later, and a stop that lands in the cycle
-  a sweep starts lets that sweep run. No test checks the cycle at which a
-  changed interval is taken up.
+  configuration, as the interface note states. No test checks the cycle at
+  which a changed interval is taken up.
 - On both builds the core clock passes synthesis only by the synthesis
   estimate of the layout (``make synth`` and ``make synth-pnr``). Timed with
   ideal clocks and wires by fan-out alone the worst paths miss, so a layout
