@@ -33,8 +33,14 @@ lint-%:
 	slang -f rtl/build/$*.f --top bnl_top -Werror
 
 # SIMULATION
+# Every test ends on its own cycle watchdog. The wall-clock limit only guards
+# against a hung simulator, so it is set well above the longest test on a
+# loaded machine (top_skew_full took 533 s on two cores and ran past 900 s on
+# eight shared with other jobs).
+TEST_WALL_LIMIT ?= 3600
+
 test:
-	$(TEST_RUNNER) --jobs $(JOBS)
+	$(TEST_RUNNER) --jobs $(JOBS) --timeout $(TEST_WALL_LIMIT)
 
 # Long runs of dv/*/tests_long.list, outside CI
 test-long:
