@@ -59,10 +59,10 @@ elab:
 MUTANTS_OUT_OF_CI ?= ""
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --timeout $(TEST_WALL_LIMIT)
 
 mutants-ci:
-	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --exclude $(MUTANTS_OUT_OF_CI)
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --timeout $(TEST_WALL_LIMIT) --exclude $(MUTANTS_OUT_OF_CI)
 
 # FORMAL
 # Every proof job runs its default tasks under a wall-clock limit. A job passes
