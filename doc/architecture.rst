@@ -728,7 +728,7 @@ step.
 
 The total leaves more than half of the 96-cycle requirement as margin.
 
-``top_latency`` in ``make test`` measures 34 port cycles, 20 µs after
+``top_latency`` in ``make test`` measures 32 port cycles, 20 µs after
 power-up so that the tables have cleared. ``mac_latency`` measures 4.5 port
 cycles from the terminate to the last word in the ingress FIFO, and 8.5 from
 the first word in the egress FIFO to the start word on the pins.
