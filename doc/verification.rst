@@ -1425,28 +1425,35 @@ cells below, and every RAM macro is a platform fakeram or fakeregfile.
      - Macros
      - Make target
    * - Full size (``rtl/build/default.f``)
-     - 461,084
-     - 110,011
+     - 474,247
+     - 113,664
      - 145
      - ``make synth``
    * - Place and route (``rtl/build/pnr.f``)
-     - 480,633
-     - 126,482
+     - 494,195
+     - 130,792
      - 41
      - ``make synth-pnr``
 
+Both runs are of this tree and wrote no warning. By the synthesis estimate
+of the layout the core clock is met with 61 ps to spare on the full-size
+build and 19 ps on the place-and-route build, on a path from the node kind
+register of the decision pipeline to the node table's write line. The port
+clocks have at least 1,845 ps to spare.
+
 Synthesis also times the core clock with ideal clocks and wires estimated
 by fan-out alone, before any repair. By that count the worst path misses
-1,739 ps by 258 ps on the full-size build (the queue counters of forwarding
-port 2) and by 130 ps on the place-and-route build (the ingress time
-stamps). The buffer manager has no endpoint among the 20 worst of the
-full-size build, all of which miss by more than 133 ps. Before its owed
-masks were pipelined they were the worst path, 211 ps short.
-
-The full-size figures are from a ``make synth`` run of the tree before the
-buffer manager took its registers' reset from a local copy, which changes
-one register and the gates at its ports. The place-and-route figures are
-older and were not measured again.
+1,739 ps by 486 ps on the full-size build and by 139 ps on the
+place-and-route build. On the full-size build the 17 worst endpoints are
+the buffer manager's free and allocated cell counts (11 bits at 1,024
+cells) and the prefetch count, all from the drain index of line writer 0,
+through the writer's drop and release selects into the count adders. On the
+place-and-route build the worst is the leak audit's countdown. Before the
+owed masks were pipelined they were the worst path, 211 ps short, and
+after it the forwarding port 2 queue counters were, 258 ps short, in a run
+of the tree before the buffer manager took its reset from a local copy.
+The unit layout of the buffer manager at 64 KiB meets WC setup, but the
+allocator counts at full size have not been laid out.
 
 ``make synth-check`` finds no path from an input pin to an output pin of
 either netlist.
