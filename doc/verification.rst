@@ -2016,8 +2016,10 @@ Implementation
   which a changed interval is taken up.
 - On both builds the core clock passes synthesis only by the synthesis
   estimate of the layout (``make synth`` and ``make synth-pnr``). Timed with
-  ideal clocks and wires by fan-out alone the worst paths miss, so a layout
-  of the whole block may still miss 1,739 ps.
+  ideal clocks and wires by fan-out alone the worst paths miss, by 486 ps
+  on the full-size build in the buffer manager's allocator counts, so a
+  layout of the whole block may still miss 1,739 ps. Those counts are the
+  path to restructure next, as the owed masks were.
 - The routed equivalence proofs start from power-up. A proof from the
   units' resets reports differences on most units, so ``make eq-reset``
   fails. The first difference of the supervision, ingress and editor units
