@@ -70,7 +70,10 @@ mutants-ci:
 # failed, undecided or unfinished proof fails the target.
 # The proof tool's work folders hold copies named config.sby, which are no jobs.
 FORMAL_JOBS := $(sort $(shell find dv/formal dv/tables/formal -name '*.sby' ! -name config.sby))
-FORMAL_TIME_LIMIT ?= 300
+# The limit per job is 900 s. The cell proof needs about 145 s of solver time
+# alone and the table proof ran 944 s on a machine loaded far beyond its
+# cores, so 300 s failed jobs by time alone.
+FORMAL_TIME_LIMIT ?= 900
 FORMAL_PROCESSES ?= 2
 
 formal:
