@@ -1059,7 +1059,7 @@ Formal
 
 Formal proofs run in SymbiYosys at small sizes. ``make formal`` runs the
 default tasks of every job with two processes, each job under a wall-clock
-limit of 300 s (``FORMAL_TIME_LIMIT``). A job passes only when the tool exits
+limit of 900 s (``FORMAL_TIME_LIMIT``). A job passes only when the tool exits
 with 0 and every task reports PASS, so a failed, undecided or timed-out task
 fails the target. ``make formal`` is part of CI (``formal-ci`` is the same
 target). The property each job is written for is also a concurrent assertion
@@ -1193,7 +1193,7 @@ The times are the wall-clock times sby reported in the ``make formal`` run
 above, where the tasks of a job run two at a time. The ingress job's times
 are from a run of that job alone, in the same way, at a load average near
 70. The buffer-manager and ingress jobs carry a time-out of 600 s of their
-own, above the target's limit of 300 s.
+own, below the target's limit of 900 s.
 
 The induction on 32 cells did not finish within 12 minutes with yices or 10
 minutes with bitwuzla, and the bounded check reaches 14 cycles only after
