@@ -1392,12 +1392,13 @@ as ``MUTANTS_OUT_OF_CI`` is empty.
 
    * - Run
      - Result
-   * - ``make mutants-ci JOBS=4``, 34 rows
-     - 31 killed, M35 proved equivalent by ``dv/mutants/equiv/M35.sby``,
-       M20 and M27 waived, exit 0, 16 min 18 s of wall time on a shared
-       machine
-   * - ``make mutants``, 36 rows
-     - not run on this tree. M33 and M36 survived its last run.
+   * - ``make mutants-ci JOBS=4``, 36 rows, on a machine shared with
+       other jobs
+     - 32 killed, M35 proved equivalent by ``dv/mutants/equiv/M35.sby``,
+       M20 and M27 waived, and M05 reported with its line gone, in 24 min
+       of wall time. The run exits 1 on that row.
+   * - ``dv/mutants/run.py --rows M05``, after the row followed its line
+     - killed by ``bufmgr_random``
    * - ``dv/mutants/run.py --jobs 3 --rows M36``
      - M36 killed by ``tsu_time_reference``, whose time stamps spread over
        4.66 ns against the 1.94 ns its check allows
