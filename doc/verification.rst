@@ -1973,7 +1973,7 @@ Proofs
   ``prove``) took 145 s of process time after the owed masks were
   pipelined, against 35 s of wall time before. ``make formal`` on this job
   alone passed in 404 s with a load average near 20, within the limit of
-  900 s, and one run beside other jobs passed the older limit of 300 s.
+  900 s. A run beside other jobs ran past the older limit of 300 s.
 - Cell conservation is proved without a bound only on 4 cells. On 32 cells
   the check is bounded at 12 cycles, short of the first release.
 - The hashed-table proof leaves out ECC errors and indexed writes of a key
