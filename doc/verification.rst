@@ -1530,10 +1530,13 @@ the reset input to the writers' room output. With the registers reset from
 a local copy the worst path was the audit interval, from the configuration
 input through the 32-bit compare with the countdown, 12.4 ps short (total
 31.4 ps, 82,131 cells). With the interval registered in the audit before
-the compare (DR-51), the unit meets WC setup with 20.0 ps to spare. The
-``make eq`` row is of a layout of the RTL before the record queue's hold
-output (``records_high``) was added (83,443 cells, WC setup 24.8 ps), and
-the current layout has no equivalence result yet.
+the compare (DR-51), the unit meets WC setup with 20.0 ps to spare, and
+``make eq`` proves this layout equal to its RTL.
+
+The node table's row is from a later run of the same steps for that unit
+alone, after its entries grew from 133 to 167 bits of payload with the new
+sequence numbering, with ``NUM_CORES`` at 3 on a machine with a load average
+near 20.
 
 The proxy table at 512 entries replaces the 128-entry run in ``make pnr``
 and passes with half its cells. It was run with ``NUM_CORES`` at 3 on a
@@ -1557,7 +1560,7 @@ drop table, 1,024 entries   49,874       8  90.2 / 0.0      29.5 / 0.0  594.9 / 
 ``bnl_fwd``                 79,407       0  166.9 / 0.0     58.0 / 0.0  248.3 / 0.0  26.5 / 0.0    0  1.7 min    pass
 proxy table, 128 entries    85,475       0  63.4 / 0.0      49.1 / 0.0  582.7 / 0.0  17.4 / 0.0    0  2.1 min    pass
 proxy table, 512 entries    41,339       8  154.2 / 0.0     44.9 / 0.0  618.6 / 0.0  20.6 / 0.0    0  20.5 min   pass
-node table, 256 entries     96,755      16  53.7 / 0.0      43.6 / 0.0  576.9 / 0.0  13.3 / 0.0    0  4.8 min    pass
+node table, 256 entries    103,971      16  137.8 / 0.0     39.6 / 0.0  618.9 / 0.0  16.5 / 0.0    0  20.5 min   pass
 ``bnl_decide``, flat       258,723      30  -34.2 / -71.3   14.9 / 0.0  222.5 / 0.0  8.5 / 0.0   254  115 min    fail
 =========================  =======  ======  ==============  ==========  ===========  ==========  ===  =========  ======
 
@@ -1644,10 +1647,9 @@ this tree. The buffer manager's row is from a later run of ``make eq`` with
 layouts, on a machine with a load average near 17. Every unit of
 ``PNR_UNITS`` but the decision pipeline had a routed netlist and passed. The
 decision pipeline's layout fails and is of the earlier RTL, so it has no
-proof. The node
-table's entries have since grown from 133 to 167 bits of payload (module
-``bnl_hash_table__190fe55a``), so its row and layout are of the earlier RTL
-and have not been run again. Wall times are on a loaded shared machine with
+proof. The buffer manager's and node table's rows are from later runs of
+``make eq`` for those units alone, on the layouts in their rows of Unit
+layouts. Wall times are on a loaded shared machine with
 two solver threads.
 Cells are the standard cells of the final netlist, and the hash is the first
 12 digits of the netlist's SHA-256, because the layouts are not kept in the
@@ -1729,10 +1731,10 @@ repository.
      - on
    * - ``bufmgr``
      - ``bnl_bufmgr``
-     - 83,443, 9
-     - ``65c0cbbae9ab``
+     - 83,703, 9
+     - ``e7d2810fb194``
      - pass
-     - 33 s
+     - 107 s
      - on
    * - ``fwd``
      - ``bnl_fwd``
@@ -1749,11 +1751,11 @@ repository.
      - 9 s
      - on
    * - ``node_table``
-     - ``bnl_hash_table__c4333616`` (Entries=256, KeyW=48, PayloadW=133, WriteDelay=11)
-     - 96,755, 16
-     - ``01587fc0e29b``
+     - ``bnl_hash_table__190fe55a`` (Entries=256, KeyW=48, PayloadW=167, WriteDelay=11)
+     - 103,971, 16
+     - ``60558424e486``
      - pass
-     - 10 s
+     - 30 s
      - on
    * - ``proxy_table_full``
      - ``bnl_hash_table__d673cd87`` (Entries=512, KeyW=48, PayloadW=16, WriteDelay=9), full-size build
