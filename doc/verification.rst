@@ -1550,7 +1550,7 @@ Unit                         Cells  Macros  WC setup        WC hold     BC setup
 =========================  =======  ======  ==============  ==========  ===========  ==========  ===  =========  ======
 ``bnl_tsu``                  2,368       0  99.8 / 0.0      23.4 / 0.0  589.3 / 0.0  29.6 / 0.0    0  0.4 min    pass
 ``bnl_sup``                  2,663       0  290.0 / 0.0     27.1 / 0.0  694.8 / 0.0  35.0 / 0.0    0  0.4 min    pass
-``bnl_ingress``             13,045       0  1.5 / 0.0       34.9 / 0.0  179.3 / 0.0  33.7 / 0.0    0  0.7 min    pass
+``bnl_ingress``             13,204       0  1.9 / 0.0       36.7 / 0.0  172.8 / 0.0  32.9 / 0.0    0  1.5 min    pass
 ``bnl_port``, LAN A and B   23,153       0  582.0 / 0.0     12.6 / 0.0  810.8 / 0.0  23.8 / 0.0    0  0.8 min    pass
 ``bnl_port``, interlink     23,081       0  575.9 / 0.0     24.4 / 0.0  809.2 / 0.0  25.4 / 0.0    0  0.8 min    pass
 ``bnl_editor``              31,709       0  136.3 / 0.0     43.3 / 0.0  230.8 / 0.0  24.0 / 0.0    0  0.9 min    pass
@@ -1623,8 +1623,9 @@ the claim:
     waves that the proof writes end before the differing cycle, so which of
     these registers reaches the output there was not seen.
 
-  ``make eq-reset`` ran on the routed ingress and editor netlists listed
-  below (``5110da2ccae4`` and ``bb650a42b917``) and ended not equivalent
+  ``make eq-reset`` ran on the routed ingress netlist of the RTL before the
+  host hold (``5110da2ccae4``) and on the editor netlist listed below
+  (``bb650a42b917``), and ended not equivalent
   (exit 1) after 392 s and 265 s, at the differences above.
   The proof stops at its first difference, so a later difference in the
   ingress and editor units is not ruled out by these traces. A further run
@@ -1682,10 +1683,10 @@ repository.
      - on
    * - ``ingress``
      - ``bnl_ingress``
-     - 13,045, 0
-     - ``5110da2ccae4``
+     - 13,204, 0
+     - ``6f7799e89523``
      - pass
-     - 2 s
+     - 5 s
      - on
    * - ``port_lan``
      - ``bnl_port__30a1cd59`` (PortIndex=0)
