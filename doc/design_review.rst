@@ -701,7 +701,21 @@ tests were written from the interface note.
        gives a shorter interval the same countdown as before. A finished
        sweep loads all ones, so the first wait cycle takes the interval. A
        change from or to zero reaches the audit one cycle later than the
-       rest of a commit (see Known issues in the verification note).
+       rest of a commit, as the interface note states.
      - The ``bufmgr`` tests with ``a_sweep_spacing``, ``top_audit_traffic``,
        ``top_lan_b_fail_live_audit``, ``top_commit_pending``,
        ``bnl_bufmgr_audit.sby`` and ``make pnr`` (WC setup met by 20.0 ps)
+   * - DR-52
+     - The flat layout of the decision pipeline missed WC setup by 34.2 ps
+       (total 71.3 ps), from the configuration input (bit 1 of
+       ``SEQ_WINDOW``) through the node stage's window add. The input
+       arrives at 40% of the period, and the add and compare behind it do
+       not fit in the rest.
+     - medium
+     - The unit registers ``BOX_MAC``, ``SCRUB_ENABLE``, ``SEQ_WINDOW`` and
+       the three forget times once at its input. A commit reaches the
+       decision one cycle later, which the register-bus rule allows because
+       a record is issued several cycles after its last word enters the box.
+     - The ``tables`` tests and the top-level commit, window, forget and
+       table tests. ``make pnr`` run ``decide`` has not yet been made of
+       this RTL.

@@ -29,6 +29,28 @@ module bnl_decide
     now_node   <= time_bus.now[NodeAgeShift+:CoarseW];
   end
 
+  // CONFIGURATION
+  // The fields are registered once here, so that the input delay of the
+  // configuration bus ends at a flop and not in a compare or an add. The copy
+  // takes a commit one cycle late, which keeps the register-bus rule because a
+  // record reaches the issue stage several cycles after its last word enters
+  // the box.
+  logic [MacW-1:0] box_mac;
+  logic scrub_enable;
+  logic [SeqW-1:0] seq_window;
+  coarse_t node_forget;
+  coarse_t drop_forget;
+  coarse_t proxy_forget;
+
+  always_ff @(posedge clk) begin
+    box_mac      <= cfg.cfg.box_mac;
+    scrub_enable <= cfg.cfg.scrub_enable;
+    seq_window   <= cfg.cfg.seq_window;
+    node_forget  <= cfg.cfg.node_forget;
+    drop_forget  <= cfg.cfg.drop_forget;
+    proxy_forget <= cfg.cfg.proxy_forget;
+  end
+
   // CLEAR AFTER RESET
   // The node and drop tables clear at every core reset. Proxy entries and the
   // box counter survive a core reset alone and clear at power-up, when the
@@ -113,8 +135,8 @@ module bnl_decide
       .clk            (clk),
       .rst            (rst),
       .hold           (hold),
-      .scrub_enable   (cfg.cfg.scrub_enable),
-      .box_mac        (cfg.cfg.box_mac),
+      .scrub_enable   (scrub_enable),
+      .box_mac        (box_mac),
       .rec_valid      (rec.valid),
       .rec            (rec.rec),
       .rec_ready      (rec.ready),
@@ -304,7 +326,7 @@ module bnl_decide
       .rst            (rst),
       .clear_start    (clear_pending),
       .now            (now_node),
-      .forget         (cfg.cfg.node_forget),
+      .forget         (node_forget),
       .op_valid       (node_use),
       .op_lookup      (node_lookup),
       .op_key         (node_key),
@@ -347,7 +369,7 @@ module bnl_decide
   bnl_decide_node u_node (
       .clk          (clk),
       .rst          (rst),
-      .seq_window   (cfg.cfg.seq_window),
+      .seq_window   (seq_window),
       .now          (now_node),
       .res_valid    (node_res_valid),
       .res_kind     (node_kind_at[NodeResult]),
@@ -436,7 +458,7 @@ module bnl_decide
       .rst            (rst),
       .clear_start    (clear_pending),
       .now            (now_coarse),
-      .forget         (cfg.cfg.drop_forget),
+      .forget         (drop_forget),
       .op_valid       (drop_active),
       .op_lookup      (drop_op.lookup),
       .op_key         (drop_op.key),
@@ -497,7 +519,7 @@ module bnl_decide
       .rst            (rst),
       .clear_start    (power_up_pending),
       .now            (now_node),
-      .forget         (cfg.cfg.proxy_forget),
+      .forget         (proxy_forget),
       .op_valid       (proxy_active),
       .op_lookup      (proxy_op.lookup),
       .op_key         (proxy_op.key),
