@@ -1801,12 +1801,20 @@ initialisation (see Known issues) before ``make coverage`` started.
 
 The run did not finish within the time we had, so no figure for the whole of
 ``make ci`` on two cores is given, and it is above the 100 minutes it must
-meet. ``make formal`` and ``make mutants-ci`` were not reached in it. A
-``make mutants-ci`` run with 3 jobs on a shared machine was stopped after 25
-rows, which took 954 CPU seconds. 23 were killed, M20 survived and is waived,
-and M29 was not applied, because its source file changed during the run. At
-that rate the 35 rows take about 12 minutes on two free cores, a figure that
-was not measured. No run on eight cores was measured.
+meet. ``make formal`` and ``make mutants-ci`` were not reached in it.
+
+On eight cores the targets of this tree were run apart, on a machine shared
+with other jobs (load average 10 to 30), so the times are rough and no
+figure for the whole of ``make ci`` on eight cores is given either.
+``.ci/run`` on a clean clone passed ``make lint`` and ``make elab`` and
+then failed ``make test`` on the 900 s wall-clock guard of
+``top_skew_full``, which has since been raised to 3,600 s
+(``TEST_WALL_LIMIT``). ``make coverage``, ``make formal`` and ``make
+mutants-ci`` then ran side by side on a clean clone. ``make formal`` took
+15 minutes and failed two jobs on the older 300 s limit, both of which
+pass alone under the 900 s limit now set (404 s and 263 s).
+``make mutants-ci`` with ``JOBS=4`` took 24 minutes. In ``make coverage``
+the C++ build of the top-level model took 1,855 s on one core.
 
 The changes that cut the run are these:
 
