@@ -2042,5 +2042,14 @@ Release
 ~~~~~~~
 
 Release 1.0 is not tagged. Every feature of the requirements is present,
-but the layout of the decision pipeline and of the whole block, and the
-two surviving planted faults stand against it.
+and every planted fault runs in CI. These stand against it:
+
+- the decision pipeline has no passing layout, and the whole block has not
+  been laid out
+- ``make ci`` does not finish within 100 minutes on two cores
+- a relearned node can meet its own live drop entries (DR-49)
+- the port FIFO bound under host load has no unbounded proof
+- ``top_seq_restart``, outside the stated restart limit, delivers three
+  late copies twice where the earlier rule delivered none
+- by the ideal-clock count the full-size build misses 1,739 ps by 486 ps
+  in the buffer manager's allocator counts
