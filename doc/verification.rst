@@ -1896,8 +1896,8 @@ Discard rules and throughput
   drop entries.
 - The node entry grew by 34 bits (the window base and a kept frame per LAN,
   less the run candidates' wrap counts), which widens the node table's bank
-  word. Synthesis, layout and the equivalence runs of the README were made
-  before this change and have not been repeated.
+  word. Synthesis and the node table's layout and equivalence were run again
+  on it, but the decision pipeline's flat layout is of the earlier RTL.
 - The decision pipeline takes a record every 2.52 cycles with 64 active
   nodes and every 8.08 cycles from a single node (``tables_decide_rate_*``),
   against the one every two cycles the architecture planned. The write-back
