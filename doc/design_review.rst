@@ -717,5 +717,6 @@ tests were written from the interface note.
        decision one cycle later, which the register-bus rule allows because
        a record is issued several cycles after its last word enters the box.
      - The ``tables`` tests and the top-level commit, window, forget and
-       table tests. ``make pnr`` run ``decide`` has not yet been made of
-       this RTL.
+       table tests. No test commits one of these fields in the cycles around
+       a frame's arrival. ``make pnr`` run ``decide`` of this RTL stopped
+       at router DRC violations before its timing report (see Known issues).
