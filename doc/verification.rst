@@ -1542,8 +1542,16 @@ The proxy table at 512 entries replaces the 128-entry run in ``make pnr``
 and passes with half its cells. It was run with ``NUM_CORES`` at 3 on a
 machine loaded far beyond its cores, which accounts for its wall time. The
 ingress and editor runs were made again beside it and gave the same figures
-as their rows. The decision pipeline's run is of the RTL before the node
-numbering was changed.
+as their rows. The decision pipeline's first run is of the RTL before the
+node numbering was changed.
+
+The second run of the decision pipeline is of this tree, with the
+configuration fields registered at the unit's input and the mirrored macros
+turned upright. It was made with ``NUM_CORES`` at 5. The router left 845 DRC
+violations, nearly all on M4 at the pin edges of three register files that
+the placer had mirrored about the y axis (MY). The final report then stopped,
+because extraction refused the layout with 21 shorts, so the run wrote no
+``bnl_signoff.txt`` and has no cell, slack or unrouted-net figures.
 
 =========================  =======  ======  ==============  ==========  ===========  ==========  ===  =========  ======
 Unit                         Cells  Macros  WC setup        WC hold     BC setup     BC hold     DRC  Wall time  Result
@@ -1562,6 +1570,7 @@ proxy table, 128 entries    85,475       0  63.4 / 0.0      49.1 / 0.0  582.7 / 
 proxy table, 512 entries    41,339       8  154.2 / 0.0     44.9 / 0.0  618.6 / 0.0  20.6 / 0.0    0  20.5 min   pass
 node table, 256 entries    103,971      16  137.8 / 0.0     39.6 / 0.0  618.9 / 0.0  16.5 / 0.0    0  20.5 min   pass
 ``bnl_decide``, flat       258,723      30  -34.2 / -71.3   14.9 / 0.0  222.5 / 0.0  8.5 / 0.0   254  115 min    fail
+``bnl_decide``, 2nd run        n/a     n/a  n/a             n/a         n/a          n/a         845  15.2 min   fail
 =========================  =======  ======  ==============  ==========  ===========  ==========  ===  =========  ======
 
 Equivalence of the routed units
@@ -1999,17 +2008,24 @@ Implementation
 - The decision pipeline's layout fails. ``make pnr`` lays it out flat with
   its three tables (run ``decide``), which avoids the power-grid conflict of
   an earlier trial that took the tables' abstracts as blocks (their M7 wiring
-  blocked the parent's M6 straps). The one flat run made so far, on the RTL
-  before the node numbering was changed, routed every net but left 254
-  router DRC violations and missed WC setup by 34.2 ps (row ``bnl_decide``
-  under Unit layouts). Every DRC violation lies at the edges of the single
-  register-file macro that the placer had mirrored (R180). The five register
-  files placed upright have none, so ``make pnr`` now turns mirrored macros
-  upright, and a run with that fix has not finished. The two setup misses
-  run from the configuration input ``cfg.cfg[251]``, which takes 40% of the
-  period as a unit port, across the die to ``u_node.b[132]``. The routed
-  netlist is of the earlier RTL, so it has no equivalence proof against this
-  tree.
+  blocked the parent's M6 straps). The first flat run, on the RTL before the
+  node numbering was changed, routed every net but left 254 router DRC
+  violations and missed WC setup by 34.2 ps (row ``bnl_decide`` under Unit
+  layouts). Every DRC violation lay at the edges of the single register-file
+  macro that the placer had mirrored (R180). The two setup misses ran from
+  the configuration input ``cfg.cfg[251]`` (bit 1 of ``SEQ_WINDOW``), which
+  takes 40% of the period as a unit port, across the die to
+  ``u_node.b[132]``. The unit now registers its configuration fields at the
+  input (DR-52), and ``make pnr`` turns mirrored macros upright. The second
+  run, of this tree, left 845 router DRC violations at the pin edges of three
+  register files placed in MY, and its final report stopped at 21 shorts, so
+  it has no slack figures and it is not known whether the registered fields
+  close WC setup. Two further runs changed only the register files and are
+  not kept in the settings. Turned from MY to R0, they left 231 violations,
+  at the one whose pin edge lay 7 nm past the 48 nm grid. Turned to R0 and
+  set half a pitch off that grid, they left 31 at the same macro. Both
+  stopped at shorts before the timing report. No routed netlist of this tree
+  exists, so the unit has no equivalence proof.
 - The forwarding unit has fewer cells at full size (15,314 with 32
   register-file macros, against 72,477), but its full-size run did not route
   clean, so it is laid out at the reduced size. The router left thousands of
