@@ -557,7 +557,12 @@ default build are listed in ``dv/top/tests.list``.
        the broadcast bit of ``HOST_FILTER`` is committed off, on and off
        again. A frame that ends at the pins after a commit has been answered
        must follow the new value. Frames that end from 200 ns before the
-       commit to four port cycles after its answer may follow either.
+       commit to four port cycles after its answer may follow either, and
+       the model takes them under either value. It passes in the team
+       simulator and under Verilator (``make coverage``). An earlier model
+       took a frame of that window under the old value only, so the two
+       simulators' different random traffic made it fail under Verilator
+       alone.
    * - ``top_commit_threshold``
      - Host and interlink frames build a backlog in class 0 of both LANs, and
        the class 0 threshold of LAN A is committed at 8 cells, far below what
@@ -1938,17 +1943,6 @@ Planted faults and tests
   less the sampling error. The timestamp unit refers each port count to the
   edge that launches the word, on both sides, so the residence is
   unaffected. The note should say which edge it means.
-- ``top_commit_traffic`` failed under Verilator in ``make coverage`` because
-  of the model, not of a race or of the RTL. A broadcast frame that ends in
-  the window of the commit that turns host broadcast on may be decided after
-  the commit, and the box then sends it to the host, as the interface note
-  allows. The model took such a frame under the old value only and did not
-  expect it. The two simulators draw different random traffic, and the team
-  simulator met the same failure with seeds 101 and 102. The model now takes
-  a frame in the window as wanted under either value and optional at the
-  host, and the test passes in the team simulator with seeds 75 and 101 to
-  103. It has not yet been run under Verilator with that model, so it stays
-  in ``dv/known_failures.list`` and its coverage data is left out.
 - ``RX_OVERFLOW`` is reached only with the core clock below its specified
   rate (``top_regs_rx_overflow``, 3.0 ns). Under Verilator that test once
   did not end (the cycle watchdog fired after 4,000,001 core cycles in its
