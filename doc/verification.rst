@@ -1013,35 +1013,36 @@ built without coverage points, because lcov cannot remove lines by number.
 Files that only the place-and-route build reads (the macro wrappers of the
 RAMs) are not in any testbench and are not counted.
 
-The figures below come from ``make coverage`` with 8 jobs, run by
-``.ci/run`` on a clean clone with the RTL of this tree. The two exclusions of
-the RAM models' unreachable zero read were added after that run and applied
-to its merged data (``coverage.py --summarize``). ``top_commit_traffic``
-failed under Verilator and is a known failure, so its data is left out. 179
-of the 182 cover points were hit, and the three missed ones are listed in
-``dv/coverage_known_misses.txt`` and under Known issues. That run built
-the min and max models as well and counted lines and branches in the
-script itself. The figures have not yet been measured through lcov on the
-default build alone, whose line and branch counts follow lcov's rules.
+The figures below come from ``make coverage`` with 8 jobs on a clean clone
+of this tree, through lcov on the default build, on a machine shared with
+other jobs. Every test of the coverage run passed but the known failure
+``top_seq_restart``, whose data is left out, and 184 of the 184 cover points
+were hit. The run took 3,517 s of wall time, of which the C++ build of the
+top-level model took 1,855 s. The longest runs were ``top_lan_b_fail_live``
+(862 s) and ``top_lan_a_fail_live`` (829 s).
 
-===========  =====================  =====================
-Unit         Lines                  Branches
-===========  =====================  =====================
-``bufmgr``   98.1 % (317 of 323)    97.8 % (306 of 313)
-``cdc``      97.7 % (42 of 43)      98.3 % (59 of 60)
-``common``   100.0 % (2 of 2)       100.0 % (6 of 6)
-``editor``   99.1 % (109 of 110)    95.8 % (136 of 142)
-``fwd``      99.3 % (134 of 135)    93.6 % (102 of 109)
-``ingress``  98.9 % (187 of 189)    98.1 % (106 of 108)
-``mac``      97.8 % (273 of 279)    97.3 % (181 of 186)
-``mgmt``     94.6 % (367 of 388)    95.6 % (303 of 317)
-``port``     100.0 % (1 of 1)       100.0 % (2 of 2)
-``sup``      100.0 % (89 of 89)     100.0 % (64 of 64)
-``tables``   99.8 % (463 of 464)    98.5 % (270 of 274)
-``top``      100.0 % (3 of 3)       no branches
-``tsu``      100.0 % (4 of 4)       100.0 % (8 of 8)
-Block        98.1 % (1991 of 2030)  97.1 % (1543 of 1589)
-===========  =====================  =====================
+===========  ======================  ========================
+Unit         Lines                   Branches
+===========  ======================  ========================
+``bufmgr``   99.5 % (752 of 756)     99.3 % (3744 of 3772)
+``cdc``      99.2 % (127 of 128)     99.2 % (1171 of 1180)
+``common``   100.0 % (7 of 7)        100.0 % (158 of 158)
+``editor``   99.6 % (256 of 257)     95.9 % (563 of 587)
+``fwd``      99.6 % (268 of 269)     96.4 % (132 of 137)
+``ingress``  99.7 % (347 of 348)     99.0 % (502 of 507)
+``mac``      98.6 % (579 of 587)     91.8 % (2449 of 2667)
+``mgmt``     96.8 % (726 of 750)     96.8 % (276 of 285)
+``port``     100.0 % (5 of 5)        100.0 % (48 of 48)
+``sup``      100.0 % (166 of 166)    100.0 % (76 of 76)
+``tables``   99.9 % (881 of 882)     95.6 % (5225 of 5464)
+``top``      100.0 % (3 of 3)        no branches
+``tsu``      100.0 % (44 of 44)      100.0 % (98 of 98)
+Block        99.0 % (4161 of 4202)   96.4 % (14442 of 14979)
+===========  ======================  ========================
+
+Line and branch counts follow lcov's rules, so they are not comparable with
+the figures of the earlier script, which counted 2,030 lines and 1,589
+branches for the block.
 
 Two generated functions dominate the build of the top-level model. The
 testbench's initial block, into which Verilator inlines every test task, is a
