@@ -4,6 +4,7 @@ import argparse
 import glob
 import json
 import os
+import signal
 import subprocess
 import sys
 import threading
@@ -99,25 +100,48 @@ def run_one(test, build_dir, timeout, elab_first, options):
         if elab.returncode != 0:
             with open(log_path, "w") as handle:
                 handle.write(elab.stdout)
-            return test["name"], "BUILD ERROR", time.time() - started, log_path, []
+            return test["name"], "BUILD ERROR", time.time() - started, log_path, [], 0.0
     command = ["poppy", "sim"] + options + sources + ["--seed", test["seed"]]
     command += ["+bnl_out_dir=" + build_dir] + simulator_words(test)
-    try:
-        result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE,
-                                stderr=subprocess.STDOUT, timeout=timeout, text=True,
-                                errors="replace")
-        output, code = result.stdout, result.returncode
-    except subprocess.TimeoutExpired as expired:
-        output = (expired.stdout or "") if isinstance(expired.stdout, str) else ""
-        output += f"\nwall-clock limit of {timeout} s reached\n"
-        with open(log_path, "w") as handle:
-            handle.write(" ".join(command) + "\n" + output)
-        return test["name"], "TIMEOUT", time.time() - started, log_path, []
-    with open(log_path, "w") as handle:
-        handle.write(" ".join(command) + "\n" + output)
+    code, cpu_seconds = simulate(command, log_path, timeout)
+    with open(log_path, errors="replace") as handle:
+        output = handle.read()
+    if code is None:
+        with open(log_path, "a") as handle:
+            handle.write(f"\nwall-clock limit of {timeout} s reached\n")
+        return test["name"], "TIMEOUT", time.time() - started, log_path, [], cpu_seconds
     passed = code == 0 and any(line.strip() == PASS_MARK for line in output.splitlines())
     measures = [line.strip() for line in output.splitlines() if line.startswith("BNL_MEASURE")]
-    return test["name"], "PASS" if passed else "FAIL", time.time() - started, log_path, measures
+    return (test["name"], "PASS" if passed else "FAIL", time.time() - started, log_path, measures,
+            cpu_seconds)
+
+
+def simulate(command, log_path, timeout):
+    """Runs the simulator into the log and returns its exit code, or None when
+    the wall-clock limit ended it, with the CPU seconds it and its builds used."""
+    guard = threading.Lock()
+    state = {"ended": False, "stopped": False}
+
+    # The simulator is killed by its pid only while it is not yet reaped.
+    def stop():
+        with guard:
+            if not state["ended"]:
+                state["stopped"] = True
+                os.kill(process.pid, signal.SIGKILL)
+
+    with open(log_path, "w") as log:
+        log.write(" ".join(command) + "\n")
+        log.flush()
+        process = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+        timer = threading.Timer(timeout, stop)
+        timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        with guard:
+            state["ended"] = True
+        timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    cpu_seconds = usage.ru_utime + usage.ru_stime
+    return (None if state["stopped"] else process.returncode), cpu_seconds
 
 
 class Scheduler:
@@ -236,12 +260,14 @@ def main():
         return durations.get(test["name"], guess)
 
     results = []
+    cpu_times = {}
+    totals = {"wall": 0.0, "cpu": 0.0}
 
     def run(test):
         return run_one(test, arguments.build, arguments.timeout, arguments.elab_first, options)
 
     def report(result):
-        name, verdict, seconds, log_path, measures = result
+        name, verdict, seconds, log_path, measures, cpu_seconds = result
         passed = verdict == "PASS"
         if passed:
             state = "PASS" if name not in known else "PASS (listed as known failure)"
@@ -249,19 +275,26 @@ def main():
             state = "KNOWN FAILURE"
         else:
             state = verdict
-        print(f"{state:14s} {name:40s} {seconds:7.1f} s  {os.path.relpath(log_path, ROOT)}",
-              flush=True)
+        print(f"{state:14s} {name:40s} {seconds:7.1f} s {cpu_seconds:7.1f} s CPU  "
+              f"{os.path.relpath(log_path, ROOT)}", flush=True)
         for measure in measures:
             print(f"    {measure}", flush=True)
         results.append((name, passed))
         if verdict in ("PASS", "FAIL"):
             durations[name] = round(seconds, 1)
+            cpu_times[name] = round(cpu_seconds, 1)
+        totals["wall"] += seconds
+        totals["cpu"] += cpu_seconds
 
     scheduler = Scheduler(tests, arguments.jobs, expected, run, report,
                           arguments.stop_on_fail)
+    started = time.time()
     scheduler.start()
+    elapsed = time.time() - started
     with open(durations_path, "w") as handle:
         json.dump(durations, handle, indent=1, sort_keys=True)
+    with open(os.path.join(arguments.build, "cpu_seconds.json"), "w") as handle:
+        json.dump(cpu_times, handle, indent=1, sort_keys=True)
 
     for test in scheduler.not_run:
         print(f"{'NOT RUN':14s} {test['name']:40s} stopped at the first failure")
@@ -271,6 +304,8 @@ def main():
     for name in expected_failures:
         print(f"known failure: {name}: {known[name]}")
     print(f"{passed} passed, {len(unexpected)} failed")
+    print(f"{len(results)} tests on {arguments.jobs} jobs in {elapsed:.0f} s, {totals['wall']:.0f} s "
+          f"of summed test time, {totals['cpu']:.0f} CPU seconds")
     if expected_failures:
         print(f"{len(expected_failures)} known failures did not pass "
               "(listed in dv/known_failures.list)")
