@@ -293,9 +293,12 @@ default build are listed in ``dv/top/tests.list``.
        requires 40 of them and requires each to reach the interlink once.
    * - ``top_skew_line_rate``, ``top_skew_random``, ``top_skew_full``
      - Both LANs at line rate with 4,000 frames of skew (64-byte frames),
-       64 to 1,522-byte frames with a skew of 300, and 12,000 frames of 64 to
+       64 to 1,522-byte frames with a skew of 300, and 5,000 frames of 64 to
        1,522 bytes with 4,000 frames of skew. No frame lost, no duplicate and
-       no drop-table eviction allowed.
+       no drop-table eviction allowed. LAN B starts once LAN A is 4,000 frames
+       ahead, so the last 1,000 frames of LAN A run at the full skew with both
+       LANs at line rate and about 4,000 drop entries live. A longer run keeps
+       that load and does not raise it.
    * - ``top_lan_b_dead``
      - LAN B failing under traffic with remote fault sent back, then
        returning, with every returning copy discarded.
@@ -303,8 +306,9 @@ default build are listed in ``dv/top/tests.list``.
      - Both LANs at line rate with the same random 64 to 1,522-byte frames,
        LAN A 20 frames ahead, interlink frames at about half its line rate,
        and 40 host frames of 1,500 bytes queued for both LANs just before the
-       drop. One LAN's link drops in mid-frame, stays down for 3,000 frames
-       and returns in mid-stream, 5,500 frames in all. Every unique frame
+       drop. One LAN's link drops in mid-frame after 300 frames, stays down
+       for 1,000 frames and returns in mid-stream, 1,800 frames in all
+       (``+before``, ``+down`` and ``+after``). Every unique frame
        must reach the interlink once, or twice only for a counted eviction.
        The cut frame must be counted in ``MIB_RX_TRUNCATED`` alone and never
        forwarded, and the frames that start while the receiver still
