@@ -85,8 +85,18 @@ def sources_of(test):
 
 def build_words(test):
     """Options that change the compiled model. Tests that share them share one
-    build in the cache."""
-    return [word for word in simulator_words(test) if not word.startswith("+")]
+    build in the cache. The random start state is drawn when the run starts and
+    the model is the same, so random_start tests wait for the first build like
+    any other."""
+    words = simulator_words(test)
+    run_only = set()
+    for number, word in enumerate(words):
+        if word.startswith("--two-state=random:"):
+            run_only.add(number)
+        elif word == "--two-state-module":
+            run_only.update((number, number + 1))
+    return [word for number, word in enumerate(words)
+            if not word.startswith("+") and number not in run_only]
 
 
 def run_one(test, build_dir, timeout, elab_first, options):
