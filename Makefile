@@ -35,16 +35,20 @@ lint-%:
 # SIMULATION
 # Every test ends on its own cycle watchdog. The wall-clock limit only guards
 # against a hung simulator, so it is set well above the longest test on a
-# loaded machine (top_skew_full took 533 s on two cores and ran past 900 s on
-# eight shared with other jobs).
+# loaded machine (top_skew_full took 907 s on two jobs of a machine shared
+# with other jobs).
 TEST_WALL_LIMIT ?= 3600
+
+# top_seq_wrap_twice sends about 117 times the frames of top_seq_wrap, so at
+# the rate that test showed under load it needs well over an hour.
+TEST_LONG_WALL_LIMIT ?= 14400
 
 test:
 	$(TEST_RUNNER) --jobs $(JOBS) --timeout $(TEST_WALL_LIMIT)
 
 # Long runs of dv/*/tests_long.list, outside CI
 test-long:
-	$(TEST_RUNNER) --jobs $(JOBS) --long --timeout 3600
+	$(TEST_RUNNER) --jobs $(JOBS) --long --timeout $(TEST_LONG_WALL_LIMIT)
 
 test-%:
 	$(TEST_RUNNER) --jobs $(JOBS) $*

@@ -786,14 +786,14 @@ are given with the budgets in the architecture note.
        allow. No ingress overflow and no DAN frame lost or duplicated. The
        host was held at the record queue's hold level.
    * - ``top_lan_b_fail_live``
-     - 5,500 frames, 3,001 of them lost on LAN B: 2,999 while it was down,
-       the cut one, and one dropped in the fault window after the return. None
-       lost or duplicated at the interlink and no eviction. LAN B flushed 28
-       frames, refused 1,638 and stomped one.
+     - 1,800 frames, 1,003 of them lost on LAN B: 999 while it was down,
+       the cut one, and three dropped in the fault window after the return.
+       None lost or duplicated at the interlink and no eviction. LAN B
+       flushed 29 frames, refused 563 and stomped one.
    * - ``top_lan_a_fail_live``
-     - 5,500 frames, 3,001 of them lost on LAN A in the same way. None lost
-       or duplicated at the interlink and no eviction. LAN A flushed 31
-       frames, refused 1,640 and stomped one.
+     - 1,800 frames, 1,001 of them lost on LAN A in the same way, one of
+       them in the fault window. None lost or duplicated at the interlink
+       and no eviction. LAN A flushed 30 frames, refused 612 and stomped one.
    * - ``top_egress_link_drop``
      - Terminate 7 port cycles after the fourth local fault sequence, with a
        bound of 16 (6 after the fourth remote fault sequence in
@@ -1846,6 +1846,55 @@ The changes that cut the run are these:
 - ``make mutants-ci`` runs the tests of a row from the shortest in
   ``make test`` up and stops at the first failure.
 - ``make lint`` and ``make elab`` run side by side.
+- ``top_skew_full`` and the three link-failure runs are shorter, where their
+  length measured no figure of the specification (Test plan). The runs
+  whose length is such a figure keep it, and ``tests.list`` gives the reason
+  beside each of these lines.
+
+We timed the old and new lengths with the runner of ``make test`` on two
+jobs (``taskset -c 2-7``) of a machine shared with other jobs, at a load
+average of 20 to 39 on 8 cores, so the wall times follow that load. The CPU
+seconds of the old link-failure runs were read from the simulator processes
+during a ``make test`` of the old tree, which was stopped before it ended.
+The two lengths of ``top_skew_full`` ran side by side. An earlier run of
+the new length alone, from a copy of the same cache, took 907 s and 609 CPU
+seconds, and we have not found why it cost so much more.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 18 14 20
+
+   * - Test
+     - Old frames
+     - Old wall, CPU
+     - New frames
+     - New wall, CPU
+   * - ``top_skew_full``
+     - 12,000
+     - 727 s, 366 s
+     - 5,000
+     - 560 s, 235 s
+   * - ``top_lan_b_fail_live``
+     - 5,500
+     - 523 s, 209 s
+     - 1,800
+     - 275 s, 105 s
+   * - ``top_lan_a_fail_live``
+     - 5,500
+     - 496 s, 223 s
+     - 1,800
+     - 274 s, 100 s
+   * - ``top_lan_b_fail_live_audit``
+     - 5,500
+     - not reached
+     - 1,800
+     - 263 s, 110 s
+
+A whole ``make test`` was not run on two cores after the change. The three
+runs timed both ways take 358 CPU seconds less, and the audit run, about as
+long as ``top_lan_b_fail_live``, about 100 more. On two free cores the 39.3
+minutes above would then fall to about 36 minutes (the summed 4,729 s less
+the CPU seconds saved, over two). This is an estimate, not a measurement.
 
 The critical path is now the coverage build of the top-level testbench.
 Verilator turns the testbench's initial block, with every test task inlined,
@@ -1975,6 +2024,11 @@ Planted faults and tests
   which the test met before they were stated. No assertion checks them in
   the RTL, and the count of frames past the queues has not been worked out
   from the reader, editor and egress FIFO depths.
+- In a ``make test`` of this tree with four jobs, the simulator's cache
+  entry for the default top level lost one of its files during the run,
+  and from then on every test of that build ended without a pass line
+  and failed, the two running ones included. Our runs on two jobs did not
+  show it. The cause has not been traced.
 - ``top_skew_full`` ran past the 900 s wall-clock guard of ``make test``
   with a load average near 40, and passed in 986 s when run again. The
   guard is now 3,600 s (``TEST_WALL_LIMIT``), and every test still ends on
