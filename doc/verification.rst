@@ -2024,11 +2024,12 @@ Planted faults and tests
   which the test met before they were stated. No assertion checks them in
   the RTL, and the count of frames past the queues has not been worked out
   from the reader, editor and egress FIFO depths.
-- In a ``make test`` of this tree with four jobs, the simulator's cache
-  entry for the default top level lost one of its files during the run,
-  and from then on every test of that build ended without a pass line
-  and failed, the two running ones included. Our runs on two jobs did not
-  show it. The cause has not been traced.
+- A run stopped by a signal while the simulator builds a model can leave
+  that model's cache entry incomplete. Every later test of that build in
+  the same cache then ends without a pass line and fails. This was seen
+  once, in a ``make test`` of this tree whose processes were killed, and
+  the cache folder (``build/test/cache``) must be removed after such a
+  stop.
 - ``top_skew_full`` ran past the 900 s wall-clock guard of ``make test``
   with a load average near 40, and passed in 986 s when run again. The
   guard is now 3,600 s (``TEST_WALL_LIMIT``), and every test still ends on
