@@ -48,9 +48,12 @@ module bnl_decide_tb;
     forever #1 clk = !clk;
   end
 
+  longint unsigned time_skip;  // added once to the time of day, then cleared
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    time_bus.now <= time_bus.now + 64'h1_BD2F;  // 1.739 ns with 16 fraction bits
+    time_bus.now <= time_bus.now + 64'h1_BD2F + time_skip;  // 1.739 ns with 16 fraction bits
+    time_skip = 0;
     if (cycle > Watchdog) $fatal(1, "watchdog expired at cycle %0d", cycle);
   end
 
@@ -316,6 +319,68 @@ module bnl_decide_tb;
     end
   endtask
 
+  // RELEARN WITH LIVE DROP ENTRIES
+  // The node reaches wrap 1 through three jumps of 20,000, each a run lost on
+  // both LANs, and its entry is then removed while its drop entries are live.
+  // With LAN B dead, the relearned numbers from 100 on are those of its own
+  // entries from wrap 0, and each frame is still unique. With both LANs up
+  // and LAN B 50 frames behind, copies B of 250 to 299 follow the relearn and
+  // can only be delivered a second time, which must then be counted.
+  localparam int RelearnLag = 50;
+
+  task automatic build_relearn_before(input bit both_lans);
+    int id;
+    id = 0;
+    for (int s = 0; s < 200; s++) begin
+      add_copy(PORT_LAN_A, s, id + s);
+      if (both_lans && s >= RelearnLag) add_copy(PORT_LAN_B, s - RelearnLag, id + s - RelearnLag);
+    end
+    if (both_lans) for (int s = 200 - RelearnLag; s < 200; s++) add_copy(PORT_LAN_B, s, id + s);
+    id = 1000;
+    for (int j = 1; j <= 3; j++) begin
+      add_copy(PORT_LAN_A, 20000 * j, id + j);
+      if (both_lans) add_copy(PORT_LAN_B, 20000 * j, id + j);
+    end
+    id = 2000;
+    for (int s = 0; s < (both_lans ? 300 : 100); s++) begin
+      add_copy(PORT_LAN_A, s, id + s);
+      if (both_lans && s >= RelearnLag) add_copy(PORT_LAN_B, s - RelearnLag, id + s - RelearnLag);
+    end
+  endtask
+
+  task automatic build_relearn_after(input bit both_lans);
+    int id;
+    id = 2000;
+    if (!both_lans) begin
+      for (int s = 100; s < 200; s++) add_copy(PORT_LAN_A, s, id + s);
+      return;
+    end
+    for (int s = 300; s < 350; s++) begin
+      add_copy(PORT_LAN_A, s, id + s);
+      add_copy(PORT_LAN_B, s - RelearnLag, id + s - RelearnLag);
+    end
+    for (int s = 350 - RelearnLag; s < 350; s++) add_copy(PORT_LAN_B, s, id + s);
+  endtask
+
+  // Moves the time of day on by one drop-table tick and a little more.
+  task automatic skip_drop_tick();
+    @(negedge clk);
+    time_skip = 64'h1_0000_0000;
+    repeat (40) @(posedge clk);
+  endtask
+
+  // Removes a node entry through table access, as an eviction or an
+  // uncorrectable error would, and leaves the drop table alone.
+  task automatic forget_node(input logic [MacW-1:0] mac);
+    table_resp_t resp;
+    table_resp_t again;
+    table_op(1'b0, TABLE_NODE, TABLE_OP_SEARCH, '0, TableEntryW'(mac), resp);
+    check(resp.found && !resp.error, $sformatf("node %h not found", mac));
+    table_op(1'b0, TABLE_NODE, TABLE_OP_INVALIDATE, resp.index, '0, again);
+    skip_drop_tick();
+    nodes.delete(mac);
+  endtask
+
   // REFERENCE MODEL
   typedef struct {
     bit seq_valid;
@@ -333,6 +398,11 @@ module bnl_decide_tb;
   int wrong_b[logic [MacW-1:0]];
   int expect_wrong[2];
   int drop_lan[logic [MacW+WrapW+SeqW-1:0]];
+  // Entries of an earlier node entry, by source MAC and sequence number.
+  // They never match, and the first insert of the same number replaces one.
+  int stale_lan[logic [MacW+SeqW-1:0]];
+  bit second_allowed[int];  // frames whose first copy's entry was replaced and counted
+  int expect_drop_evictions;
   int proxy_next[logic [MacW-1:0]];
   int box_next;
   int window;
@@ -365,6 +435,12 @@ module bnl_decide_tb;
     node_t n;
     int wrap;
     if (!nodes.exists(mac) || !nodes[mac].seq_valid) begin
+      foreach (drop_lan[key]) begin
+        if (key[WrapW+SeqW+:MacW] == mac) begin
+          stale_lan[{mac, key[SeqW-1:0]}] = drop_lan[key];
+          drop_lan.delete(key);
+        end
+      end
       n.seq_valid = 1;
       n.highest = s;
       n.wrap = 0;
@@ -490,10 +566,18 @@ module bnl_decide_tb;
         if (lenient) discard = admit.req.discard;
         accept = (discard || item.reject) ? '0 : dest;
         if (!discard && accept != '0) begin
+          if (stale_lan.exists({item.rec.parse.src_mac, item.rec.parse.seq})) begin
+            if (stale_lan[{item.rec.parse.src_mac, item.rec.parse.seq}] != lan) begin
+              expect_drop_evictions++;
+              second_allowed[item.frame_id] = 1;
+            end
+            stale_lan.delete({item.rec.parse.src_mac, item.rec.parse.seq});
+          end
           drop_lan[key] = lan;
           if (!delivered.exists(item.frame_id)) delivered[item.frame_id] = 0;
           delivered[item.frame_id]++;
-          check(lenient || delivered[item.frame_id] == 1, $sformatf(
+          check(lenient || delivered[item.frame_id] == 1
+                || (delivered[item.frame_id] == 2 && second_allowed.exists(item.frame_id)), $sformatf(
                 "frame %0d delivered %0d times", item.frame_id, delivered[item.frame_id]));
         end
       end else begin
@@ -615,12 +699,15 @@ module bnl_decide_tb;
     wrong_a.delete();
     wrong_b.delete();
     drop_lan.delete();
+    stale_lan.delete();
+    second_allowed.delete();
     delivered.delete();
     foreach (seen[i]) seen[i] = 0;
     expect_dup_a = 0;
     expect_dup_b = 0;
     expect_same = 0;
     expect_outside = 0;
+    expect_drop_evictions = 0;
     expect_wrong = '{0, 0};
     rst <= 1'b0;
     if (have_san) begin
@@ -720,6 +807,7 @@ module bnl_decide_tb;
       table_op(1'b0, TABLE_NODE, TABLE_OP_INVALIDATE, resp.index, '0, again);
       table_op(1'b0, TABLE_NODE, TABLE_OP_SEARCH, '0, TableEntryW'(mac), again);
       check(!again.found, "invalidated node still found");
+      skip_drop_tick();
       nodes.delete(mac);
       wrong_a.delete(mac);
       wrong_b.delete(mac);
@@ -985,6 +1073,8 @@ module bnl_decide_tb;
     expect_dup_b = 0;
     expect_same = 0;
     expect_outside = 0;
+    expect_drop_evictions = 0;
+    time_skip = 0;
     foreach (seen[i]) seen[i] = 0;
     foreach (seen_irq[i]) seen_irq[i] = 0;
     if (!$value$plusargs("frames=%d", frames)) frames = 3000;
@@ -1051,11 +1141,19 @@ module bnl_decide_tb;
       "both_lose": build_both_lose();
       "straddle": build_straddle();
       "quiet_restart": build_quiet_restart();
+      "relearn_lan_b_dead": build_relearn_before(1'b0);
+      "relearn_late_copy": build_relearn_before(1'b1);
       default:
       build_lan_stream(frames, node_count, start_seq, skew, loss_a, loss_b, other_rate,
                        reject_rate);
     endcase
     drive_records();
+    if (scenario == "relearn_lan_b_dead" || scenario == "relearn_late_copy") begin
+      repeat (200) @(posedge clk);
+      forget_node(NodeMacBase);
+      build_relearn_after(scenario == "relearn_late_copy");
+      drive_records();
+    end
     if (reset_mid) begin
       core_reset();
       build_lan_stream(frames, node_count, (start_seq + frames) % 65536, skew, loss_a, loss_b,
@@ -1124,7 +1222,9 @@ module bnl_decide_tb;
       end
       check(seen[Box+MIB_OUT_OF_WINDOW] == expect_outside, $sformatf(
             "out of window %0d, expected %0d", seen[Box+MIB_OUT_OF_WINDOW], expect_outside));
-      check(seen[Box+MIB_DROP_EVICTIONS] == 0, "drop-table evictions");
+      check(seen[Box+MIB_DROP_EVICTIONS] == expect_drop_evictions, $sformatf(
+            "drop-table evictions %0d, expected %0d", seen[Box+MIB_DROP_EVICTIONS],
+            expect_drop_evictions));
     end
     check(commits > 0, "nothing committed");
     // records taken per 100 cycles while the driver offered them back to back
