@@ -370,14 +370,21 @@ module bnl_decide_tb;
   endtask
 
   // Removes a node entry through table access, as an eviction or an
-  // uncorrectable error would, and leaves the drop table alone.
-  task automatic forget_node(input logic [MacW-1:0] mac);
+  // uncorrectable error would, and leaves the drop table alone. The relearn
+  // follows in a later tick, or in the same one, which the whole run after it
+  // stays within.
+  task automatic forget_node(input logic [MacW-1:0] mac, input bit same_tick);
     table_resp_t resp;
     table_resp_t again;
     table_op(1'b0, TABLE_NODE, TABLE_OP_SEARCH, '0, TableEntryW'(mac), resp);
     check(resp.found && !resp.error, $sformatf("node %h not found", mac));
     table_op(1'b0, TABLE_NODE, TABLE_OP_INVALIDATE, resp.index, '0, again);
-    skip_drop_tick();
+    if (same_tick) begin
+      blind_valid = 1'b1;
+      blind_mac   = mac;
+    end else begin
+      skip_drop_tick();
+    end
     nodes.delete(mac);
   endtask
 
@@ -402,6 +409,10 @@ module bnl_decide_tb;
   // They never match, and the first insert of the same number replaces one.
   int stale_lan[logic [MacW+SeqW-1:0]];
   bit second_allowed[int];  // frames whose first copy's entry was replaced and counted
+  // A node relearned in the drop-table tick of its removal hits nothing until
+  // the tick ends, and its own entries of that tick count as earlier ones.
+  bit blind_valid;
+  logic [MacW-1:0] blind_mac;
   int expect_drop_evictions;
   int proxy_next[logic [MacW-1:0]];
   int box_next;
@@ -551,7 +562,7 @@ module bnl_decide_tb;
         end
         ext = node_step(item.rec.parse.src_mac, item.rec.parse.seq, lan);
         key = {item.rec.parse.src_mac, WrapW'(ext >> 16), SeqW'(ext)};
-        if (drop_lan.exists(key)) begin
+        if (drop_lan.exists(key) && !(blind_valid && item.rec.parse.src_mac == blind_mac)) begin
           discard = 1'b1;
           if (drop_lan[key] != lan) begin
             drop_lan.delete(key);
@@ -573,7 +584,11 @@ module bnl_decide_tb;
             end
             stale_lan.delete({item.rec.parse.src_mac, item.rec.parse.seq});
           end
-          drop_lan[key] = lan;
+          if (blind_valid && item.rec.parse.src_mac == blind_mac) begin
+            stale_lan[{item.rec.parse.src_mac, item.rec.parse.seq}] = lan;
+          end else begin
+            drop_lan[key] = lan;
+          end
           if (!delivered.exists(item.frame_id)) delivered[item.frame_id] = 0;
           delivered[item.frame_id]++;
           check(lenient || delivered[item.frame_id] == 1
@@ -1142,17 +1157,24 @@ module bnl_decide_tb;
       "straddle": build_straddle();
       "quiet_restart": build_quiet_restart();
       "relearn_lan_b_dead": build_relearn_before(1'b0);
-      "relearn_late_copy": build_relearn_before(1'b1);
+      "relearn_late_copy", "relearn_same_tick": build_relearn_before(1'b1);
       default:
       build_lan_stream(frames, node_count, start_seq, skew, loss_a, loss_b, other_rate,
                        reject_rate);
     endcase
     drive_records();
-    if (scenario == "relearn_lan_b_dead" || scenario == "relearn_late_copy") begin
+    if (scenario == "relearn_lan_b_dead" || scenario == "relearn_late_copy"
+        || scenario == "relearn_same_tick") begin
+      coarse_t tick;
       repeat (200) @(posedge clk);
-      forget_node(NodeMacBase);
-      build_relearn_after(scenario == "relearn_late_copy");
+      tick = time_bus.now[CoarseShift+:CoarseW];
+      forget_node(NodeMacBase, scenario == "relearn_same_tick");
+      build_relearn_after(scenario != "relearn_lan_b_dead");
       drive_records();
+      repeat (50) @(posedge clk);
+      if (scenario == "relearn_same_tick") begin
+        check(time_bus.now[CoarseShift+:CoarseW] == tick, "relearn run left the tick of the removal");
+      end
     end
     if (reset_mid) begin
       core_reset();

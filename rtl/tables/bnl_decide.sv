@@ -216,6 +216,9 @@ module bnl_decide
     logic [TableBanks-1:0][DropSetW-1:0] sets;
     table_bank_t bank;
     table_way_t way;
+    logic since_on;
+    coarse_t since;
+    coarse_t stamp;
   } drop_op_t;
 
   typedef struct packed {
@@ -233,6 +236,9 @@ module bnl_decide
   proxy_op_t [LateRead-1:0] proxy_wait;
   logic [WrapW-1:0] ext_wrap;
   logic [WrapW-1:0] ext_wrap_q;
+  logic ext_since_on;
+  coarse_t ext_since;
+  coarse_t ext_stamp;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -251,7 +257,10 @@ module bnl_decide
         key: drop_key,
         sets: drop_sets,
         bank: drop_bank,
-        way: drop_way
+        way: drop_way,
+        since_on: 1'b0,
+        since: '0,
+        stamp: '0
     };
     proxy_wait[0] <= '{
         kind: proxy_kind,
@@ -276,11 +285,17 @@ module bnl_decide
   assign drop_active  = drop_wait_active[LateRead-1];
   assign proxy_active = proxy_wait_active[LateRead-1];
 
-  // A frame's drop key takes the wrap count from the node stage.
+  // A frame's drop key takes the wrap count from the node stage, with the
+  // node's learn limit and the frame's time stamp.
   always_comb begin
     drop_op  = drop_wait[LateRead-1];
     proxy_op = proxy_wait[LateRead-1];
-    if (drop_op.kind == OP_FRAME) drop_op.key[DropKeyW-1-:WrapW] = ext_wrap_q;
+    if (drop_op.kind == OP_FRAME) begin
+      drop_op.key[DropKeyW-1-:WrapW] = ext_wrap_q;
+      drop_op.since_on = ext_since_on;
+      drop_op.since = ext_since;
+      drop_op.stamp = ext_stamp;
+    end
   end
 
   // ENGINE EVENTS
@@ -303,6 +318,7 @@ module bnl_decide
   logic node_res_live;
   logic node_res_entry_valid;
   logic node_res_error;
+  logic node_res_damaged;
   logic [NodeKeyW-1:0] node_res_key;
   node_data_t node_res_data;
   /* verilator lint_off UNUSEDSIGNAL */  // node ages are read from the per-LAN times
@@ -333,6 +349,8 @@ module bnl_decide
       .op_sets        (node_sets),
       .op_bank        (node_bank),
       .op_way         (node_way),
+      .op_since_on    (1'b0),
+      .op_since       ('0),
       .res_valid      (node_res_valid),
       .res_hit        (node_res_hit),
       .res_bank       (node_res_bank),
@@ -344,6 +362,8 @@ module bnl_decide
       .res_key        (node_res_key),
       .res_data       (node_res_data),
       .res_stamp      (node_res_stamp),
+      .res_stale      (),
+      .res_damaged    (node_res_damaged),
       .fix_valid      (node_fix_valid),
       .fix_bank       (node_fix_bank),
       .fix_set        (node_fix_set),
@@ -360,6 +380,24 @@ module bnl_decide
       .uncorrectable  (node_uncorrectable)
   );
 
+  // A node entry removed by an uncorrectable error or by table access.
+  logic node_lost;
+  logic node_table_removal;
+  logic [NodeWbStage-1:0] node_use_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      node_use_q <= '0;
+      node_table_removal <= 1'b0;
+    end else begin
+      node_use_q <= {node_use_q[NodeWbStage-2:0], node_use};
+      node_table_removal <= node_use_q[NodeWbStage-1] && node_kind_at[NodeWbStage] == OP_TABLE
+          && (table_op == TABLE_OP_WRITE || table_op == TABLE_OP_INVALIDATE);
+    end
+  end
+
+  assign node_lost = node_uncorrectable || node_table_removal;
+
   logic node_out_of_window;
   logic node_wrong_lan_a;
   logic node_wrong_lan_b;
@@ -371,13 +409,19 @@ module bnl_decide
       .rst          (rst),
       .seq_window   (seq_window),
       .now          (now_node),
+      .now_drop     (now_coarse),
+      .lost         (node_lost),
       .res_valid    (node_res_valid),
       .res_kind     (node_kind_at[NodeResult]),
       .res_fields   (fields_at[NodeResult]),
       .res_hit      (node_res_hit),
       .res_live     (node_res_live),
+      .res_damaged  (node_res_damaged),
       .res_data     (node_res_data),
       .ext_wrap     (ext_wrap),
+      .ext_since_on (ext_since_on),
+      .ext_since    (ext_since),
+      .ext_stamp    (ext_stamp),
       .wb_frame     (node_frame_wb),
       .wb_key       (node_frame_key),
       .wb_data      (node_frame_data),
@@ -396,6 +440,7 @@ module bnl_decide
     node_view_data[NodeViewDataW-1:0] = treq.entry[MacW+:NodeViewDataW];
     node_view_data.seq_valid = 1'b1;
     node_view_data.base = node_view_data.highest;
+    node_view_data.learned = now_coarse[LearnW-1:0] - LearnHeldAge;
   end
 
   // A written entry is aged from the later of its two last-seen times, the one
@@ -443,6 +488,7 @@ module bnl_decide
   logic [DropKeyW-1:0] drop_res_key;
   logic [DropDataW-1:0] drop_res_data;
   coarse_t drop_res_stamp;
+  logic drop_res_stale;
   wb_action_e drop_wb_action;
   logic [DropKeyW-1:0] drop_wb_key;
   logic [DropDataW-1:0] drop_wb_data;
@@ -452,7 +498,8 @@ module bnl_decide
       .KeyW      (DropKeyW),
       .PayloadW  (DropDataW),
       .Entries   (DropEntries),
-      .WriteDelay(DropWrite - LateRead)
+      .WriteDelay(DropWrite - LateRead),
+      .StaleKeyW (DropHashW)
   ) u_drop_table (
       .clk            (clk),
       .rst            (rst),
@@ -465,6 +512,8 @@ module bnl_decide
       .op_sets        (drop_op.sets),
       .op_bank        (drop_op.bank),
       .op_way         (drop_op.way),
+      .op_since_on    (drop_op.since_on),
+      .op_since       (drop_op.since),
       .res_valid      (drop_res_valid),
       .res_hit        (drop_res_hit),
       .res_bank       (drop_res_bank),
@@ -476,6 +525,8 @@ module bnl_decide
       .res_key        (drop_res_key),
       .res_data       (drop_res_data),
       .res_stamp      (drop_res_stamp),
+      .res_stale      (drop_res_stale),
+      .res_damaged    (),
       .fix_valid      (drop_fix_valid),
       .fix_bank       (drop_fix_bank),
       .fix_set        (drop_fix_set),
@@ -526,6 +577,8 @@ module bnl_decide
       .op_sets        (proxy_op.sets),
       .op_bank        (proxy_op.bank),
       .op_way         (proxy_op.way),
+      .op_since_on    (1'b0),
+      .op_since       ('0),
       .res_valid      (proxy_res_valid),
       .res_hit        (proxy_res_hit),
       .res_bank       (proxy_res_bank),
@@ -537,6 +590,8 @@ module bnl_decide
       .res_key        (proxy_res_key),
       .res_data       (proxy_res_data),
       .res_stamp      (proxy_res_stamp),
+      .res_stale      (),
+      .res_damaged    (),
       .fix_valid      (proxy_fix_valid),
       .fix_bank       (proxy_fix_bank),
       .fix_set        (proxy_fix_set),
@@ -566,7 +621,6 @@ module bnl_decide
       .clk                  (clk),
       .rst                  (rst),
       .power_up             (power_up_pending),
-      .now_coarse           (now_coarse),
       .now_node             (now_node),
       .credit               (credit),
       .store_write          (store_write),
@@ -589,6 +643,8 @@ module bnl_decide
       .drop_res_data        (drop_res_data),
       .drop_res_stamp       (drop_res_stamp),
       .drop_key             (drop_op.key),
+      .drop_stamp           (drop_op.stamp),
+      .drop_res_stale       (drop_res_stale),
       .drop_wb_action       (drop_wb_action),
       .drop_wb_key          (drop_wb_key),
       .drop_wb_data         (drop_wb_data),

@@ -6,7 +6,6 @@ module bnl_decide_late
     input logic    clk,
     input logic    rst,
     input logic    power_up,  // clears the box counter
-    input coarse_t now_coarse,
     input coarse_t now_node,
 
     // RECORD STORE
@@ -26,6 +25,7 @@ module bnl_decide_late
     input  op_kind_e                    drop_kind,             // on the read cycle
     input  logic                        drop_active,
     input  logic        [ DropKeyW-1:0] drop_key,
+    input  coarse_t                     drop_stamp,            // on the read cycle
     input  logic                        drop_res_valid,
     input  logic                        drop_res_hit,
     input  table_bank_t                 drop_res_bank,
@@ -37,6 +37,7 @@ module bnl_decide_late
     input  logic        [ DropKeyW-1:0] drop_res_key,
     input  logic        [DropDataW-1:0] drop_res_data,
     input  coarse_t                     drop_res_stamp,
+    input  logic                        drop_res_stale,
     output wb_action_e                  drop_wb_action,
     output logic        [ DropKeyW-1:0] drop_wb_key,
     output logic        [DropDataW-1:0] drop_wb_data,
@@ -115,6 +116,7 @@ module bnl_decide_late
   // OPERATION CONTEXT TO THE WRITE-BACK
   op_kind_e [DropHold-1:0] drop_kind_at;
   logic [DropHold-1:0][DropKeyW-1:0] drop_key_at;
+  coarse_t [DropHold-1:0] drop_stamp_at;
   logic [DropHold-1:0] drop_active_at;
   op_kind_e [ProxyHold-1:0] proxy_kind_at;
   logic [ResultDelay-1:0][ProxyKeyW-1:0] proxy_key_at;
@@ -133,6 +135,7 @@ module bnl_decide_late
   always_ff @(posedge clk) begin
     drop_kind_at  <= {drop_kind_at[DropHold-2:0], drop_kind};
     drop_key_at   <= {drop_key_at[DropHold-2:0], drop_key};
+    drop_stamp_at <= {drop_stamp_at[DropHold-2:0], drop_stamp};
     proxy_kind_at <= {proxy_kind_at[ProxyHold-2:0], proxy_kind};
     proxy_key_at  <= {proxy_key_at[ResultDelay-2:0], proxy_key};
   end
@@ -189,6 +192,7 @@ module bnl_decide_late
   logic [AdmitLatency:0] miss_at;
   logic [AdmitLatency:0] remove_at;
   logic [AdmitLatency:0] victim_live_at;
+  logic [AdmitLatency:0] victim_quiet_at;  // an older entry of the node from this LAN
   logic [AdmitLatency:0] lan_b_at;
 
   always_ff @(posedge clk) begin
@@ -203,6 +207,7 @@ module bnl_decide_late
 
   always_ff @(posedge clk) begin
     victim_live_at <= {victim_live_at[AdmitLatency-1:0], drop_res_live};
+    victim_quiet_at <= {victim_quiet_at[AdmitLatency-1:0], drop_res_stale && !other_lan};
     lan_b_at <= {lan_b_at[AdmitLatency-1:0], drop_src == PORT_LAN_B};
   end
 
@@ -218,7 +223,7 @@ module bnl_decide_late
     if (rst) begin
       drop_eviction <= 1'b0;
     end else begin
-      drop_eviction <= insert && victim_live_at[AdmitLatency];
+      drop_eviction <= insert && victim_live_at[AdmitLatency] && !victim_quiet_at[AdmitLatency];
     end
   end
 
@@ -241,7 +246,7 @@ module bnl_decide_late
   always_comb begin
     drop_wb_key   = drop_key_at[DropHold-1];
     drop_wb_data  = drop_frame_lan_b;
-    drop_wb_stamp = now_coarse;
+    drop_wb_stamp = drop_stamp_at[DropHold-1];
     unique case (drop_kind_at[DropHold-1])
       OP_FRAME: drop_wb_action = drop_frame_action;
       OP_TABLE: begin

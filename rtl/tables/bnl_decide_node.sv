@@ -7,6 +7,8 @@ module bnl_decide_node
     input logic               rst,
     input logic    [SeqW-1:0] seq_window,
     input coarse_t            now,         // node ticks
+    input coarse_t            now_drop,    // drop-table ticks
+    input logic               lost,        // a node entry was removed by an error or table access
 
     // ENGINE RESULT AND THE SLOT IT BELONGS TO
     input logic        res_valid,
@@ -14,10 +16,16 @@ module bnl_decide_node
     input slot_frame_t res_fields,
     input logic        res_hit,
     input logic        res_live,
+    input logic        res_damaged,
     input node_data_t  res_data,
 
     // EXTENDED NUMBER, TWO CYCLES AFTER THE RESULT
     output logic [WrapW-1:0] ext_wrap,
+
+    // DROP LOOKUP LIMIT AND INSERT STAMP, THREE CYCLES AFTER THE RESULT
+    output logic    ext_since_on,
+    output coarse_t ext_since,
+    output coarse_t ext_stamp,
 
     // NEW ENTRY, FIVE CYCLES AFTER THE RESULT
     output logic                      wb_frame,  // a frame writes its node
@@ -58,12 +66,20 @@ module bnl_decide_node
     logic [NumLans-1:0] kept_above_high;
     logic [NumLans-1:0] above_kept;
     logic lane;  // receiving LAN, 1 for B
+    logic damaged;
+    logic silent;  // not seen on either LAN for LearnSilentTicks
   } stage_a_t;
 
   stage_a_t a;
   logic lane;
+  coarse_t silence_a;
+  coarse_t silence_b;
+  logic silent;
 
   assign lane = res_fields.src == PORT_LAN_B;
+  assign silence_a = now - res_data.seen_a;
+  assign silence_b = now - res_data.seen_b;
+  assign silent = silence_a >= CoarseW'(LearnSilentTicks) && silence_b >= CoarseW'(LearnSilentTicks);
 
   always_ff @(posedge clk) begin
     a.frame         <= res_valid && res_kind == OP_FRAME;
@@ -81,6 +97,8 @@ module bnl_decide_node
     a.wrap_down_two <= res_data.wrap - WrapTwo;
     a.dist_base     <= res_fields.seq - res_data.base;
     a.lane          <= lane;
+    a.damaged       <= res_damaged;
+    a.silent        <= silent;
     for (int k = 0; k < NumLans; k++) begin
       a.dist_cand[k]       <= res_fields.seq - res_data.cand_seq[k];
       a.dist_kept[k]       <= res_data.kept_seq[k] - res_fields.seq;
@@ -195,12 +213,15 @@ module bnl_decide_node
   typedef struct packed {
     logic frame;
     slot_frame_t fields;
+    logic known;
     logic hit;
     logic live;
     logic [NodeKeyW-1:0] key;
     node_data_t entry;
     node_data_t seq_state;
     logic outside;
+    logic damaged;
+    logic silent;
   } stage_b_t;
 
   stage_b_t b;
@@ -208,6 +229,9 @@ module bnl_decide_node
   always_ff @(posedge clk) begin
     b.frame     <= a.frame;
     b.fields    <= a.fields;
+    b.known     <= a.known;
+    b.damaged   <= a.damaged;
+    b.silent    <= a.silent;
     b.hit       <= a.hit;
     b.live      <= a.live;
     b.key       <= a.key;
@@ -215,6 +239,70 @@ module bnl_decide_node
     b.seq_state <= seq_state;
     b.outside   <= a.frame && a.fields.part && outside;
     ext_wrap    <= frame_wrap;
+  end
+
+  // STAGE C: LEARN TIME
+  // Every frame samples the drop-table time here, in pipeline order, and its
+  // drop entry carries that stamp. A relearned node then ignores the drop
+  // entries of its earlier entry, which are all stamped before its learn
+  // time. When the earlier entry was lost in the present tick, or the lookup
+  // met an uncorrectable way, entries of this tick are ambiguous, and the
+  // learn time is set to the next tick. The node's own entries of that tick
+  // then count as earlier ones too.
+  logic loss_valid;
+  coarse_t loss_tick;
+  logic loss_now;
+  logic evicting;
+
+  assign evicting = b.frame && !b.hit && b.live;
+  assign loss_now = lost || (loss_valid && loss_tick == now_drop);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      loss_valid <= 1'b0;
+      loss_tick  <= '0;
+    end else if (lost || evicting) begin
+      loss_valid <= 1'b1;
+      loss_tick  <= now_drop;
+    end else if (loss_tick != now_drop) begin
+      loss_valid <= 1'b0;
+    end
+  end
+
+  logic [LearnW-1:0] now_learn;
+  logic [LearnW-1:0] since_age;
+  logic held;
+  logic first_frame;
+  logic [LearnW-1:0] learned;
+  logic since_on;
+  coarse_t since;
+
+  assign now_learn = now_drop[LearnW-1:0];
+  assign since_age = now_learn - b.entry.learned;
+  assign first_frame = b.fields.part && !b.known;
+
+  // An age of all ones is a learn time one tick ahead.
+  assign held = b.known && ((since_age[LearnW-1] && since_age != '1) || b.silent);
+
+  always_comb begin
+    learned  = b.seq_state.learned;
+    since_on = 1'b0;
+    since    = now_drop + CoarseW'(1);
+    if (first_frame) begin
+      learned  = (loss_now || b.damaged) ? now_learn + LearnW'(1) : now_learn;
+      since_on = 1'b1;
+    end else if (held) begin
+      learned = now_learn - LearnHeldAge;
+    end else if (b.known) begin
+      since_on = 1'b1;
+      since    = now_drop - {{(CoarseW - LearnW) {since_age[LearnW-1]}}, since_age};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ext_since_on <= b.frame && b.fields.part && since_on;
+    ext_since    <= since;
+    ext_stamp    <= now_drop;
   end
 
   // STAGE C: COUNTS, TIMES AND DAN
@@ -230,6 +318,7 @@ module bnl_decide_node
   always_comb begin
     logic [7:0] size_count;
     next_entry = b.seq_state;
+    next_entry.learned = learned;
     if (b.hit) begin
       next_entry.dan = b.entry.dan;
       next_entry.seen_a = b.entry.seen_a;

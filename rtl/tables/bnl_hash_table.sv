@@ -7,6 +7,7 @@ module bnl_hash_table
     parameter int PayloadW = 16,
     parameter int Entries = 512,
     parameter int WriteDelay = 9,  // read cycle to write cycle, odd
+    parameter int StaleKeyW = KeyW,  // low key bits that find entries older than op_since
     localparam int Sets = Entries / (TableBanks * TableWays),
     localparam int SetW = (Sets > 1) ? $clog2(Sets) : 1,
     localparam int WayW = 1 + KeyW + PayloadW + CoarseW,  // {stamp, data, key, valid}
@@ -24,12 +25,14 @@ module bnl_hash_table
     input coarse_t forget,
 
     // OPERATION, READ ON THE ISSUE CYCLE
-    input logic                                   op_valid,
-    input logic                                   op_lookup,  // all banks by key, else one way
-    input logic        [      KeyW-1:0]           op_key,
-    input logic        [TableBanks-1:0][SetW-1:0] op_sets,
-    input table_bank_t                            op_bank,
-    input table_way_t                             op_way,
+    input logic op_valid,
+    input logic op_lookup,  // all banks by key, else one way
+    input logic [KeyW-1:0] op_key,
+    input logic [TableBanks-1:0][SetW-1:0] op_sets,
+    input table_bank_t op_bank,
+    input table_way_t op_way,
+    input logic op_since_on,  // a hit needs a stamp from op_since on
+    input coarse_t op_since,
 
     // RESULT, ResultDelay CYCLES AFTER THE READ
     output logic                       res_valid,
@@ -43,6 +46,8 @@ module bnl_hash_table
     output logic        [    KeyW-1:0] res_key,
     output logic        [PayloadW-1:0] res_data,
     output coarse_t                    res_stamp,
+    output logic                       res_stale,        // target is older than op_since
+    output logic                       res_damaged,      // an uncorrectable way was read
 
     // REPAIR REQUEST FOR ANOTHER BANK WITH AN ERROR
     output logic                   fix_valid,
@@ -83,6 +88,8 @@ module bnl_hash_table
     logic [TableBanks-1:0][SetW-1:0] sets;
     table_bank_t bank;
     table_way_t way;
+    logic since_on;
+    coarse_t since;
   } op_t;
 
   // Context of the target bank, held from the result to the write-back.
@@ -116,7 +123,9 @@ module bnl_hash_table
         key: op_key,
         sets: op_sets,
         bank: op_bank,
-        way: op_way
+        way: op_way,
+        since_on: op_since_on,
+        since: op_since
     };
     for (int s = 1; s < Stages; s++) stage_op[s] <= stage_op[s-1];
   end
@@ -278,27 +287,36 @@ module bnl_hash_table
   // the adders rather than before them.
   logic [NumEntries-1:0] read_usable;
   logic [NumEntries-1:0] read_match;
+  logic [NumEntries-1:0] read_near;
   coarse_t [NumEntries-1:0] read_age;
   logic [TableWays-1:0] late_usable;
   logic [TableWays-1:0] late_match;
+  logic [TableWays-1:0] late_near;
   coarse_t [TableWays-1:0] late_age;
 
   always_comb begin
     for (int e = 0; e < NumEntries; e++) begin
       read_usable[e] = read_way_q[e].valid && !read_double_q[e];
-      read_match[e]  = read_usable[e] && read_way_q[e].key == stage_op[2].key;
-      read_age[e]    = now - read_way_q[e].stamp;
+      read_match[e] = read_usable[e] && read_way_q[e].key == stage_op[2].key;
+      read_near[e] = read_usable[e]
+          && read_way_q[e].key[StaleKeyW-1:0] == stage_op[2].key[StaleKeyW-1:0];
+      read_age[e] = now - read_way_q[e].stamp;
     end
     for (int w = 0; w < TableWays; w++) begin
       late_usable[w] = late_ways[w].valid && !late_double[w];
-      late_match[w]  = late_usable[w] && late_ways[w].key == stage_op[2].key;
-      late_age[w]    = now - late_ways[w].stamp;
+      late_match[w] = late_usable[w] && late_ways[w].key == stage_op[2].key;
+      late_near[w] = late_usable[w]
+          && late_ways[w].key[StaleKeyW-1:0] == stage_op[2].key[StaleKeyW-1:0];
+      late_age[w] = now - late_ways[w].stamp;
     end
   end
 
   logic [NumEntries-1:0] usable_q;
   logic [NumEntries-1:0] match_q;
+  logic [NumEntries-1:0] near_q;  // same low key bits
   coarse_t [NumEntries-1:0] age_q;
+  coarse_t since_age_q;
+  logic damaged_q;
   way_t [NumEntries-1:0] way_s4;
   logic [NumEntries-1:0] single_s4;
   logic [NumEntries-1:0] double_s4;
@@ -309,13 +327,17 @@ module bnl_hash_table
         if (late_forward[e/TableWays]) begin
           usable_q[e] <= late_usable[e%TableWays];
           match_q[e]  <= late_match[e%TableWays];
+          near_q[e]   <= late_near[e%TableWays];
           age_q[e]    <= late_age[e%TableWays];
         end else begin
           usable_q[e] <= read_usable[e];
           match_q[e]  <= read_match[e];
+          near_q[e]   <= read_near[e];
           age_q[e]    <= read_age[e];
         end
       end
+      since_age_q <= now - stage_op[2].since;
+      damaged_q   <= |double_q;
       way_s4    <= way_q;
       single_s4 <= single_q;
       double_s4 <= double_q;
@@ -327,6 +349,8 @@ module bnl_hash_table
   logic [NumEntries-1:0] expired_q;
   logic [NumEntries-1:0] hit_q;
   logic [NumEntries-1:0] stale_match_q;
+  logic [NumEntries-1:0] older_q;
+  logic damaged_s5;
   logic [TableBanks-1:0][FreeCountW-1:0] free_count_q;
   table_way_t [TableBanks-1:0] oldest_way_q;
   coarse_t [TableBanks-1:0] oldest_age_q;
@@ -341,6 +365,18 @@ module bnl_hash_table
     for (int e = 0; e < NumEntries; e++) begin
       expired_now[e] = usable_q[e] && age_q[e] >= forget;
       live_now[e] = usable_q[e] && !expired_now[e];
+    end
+  end
+
+  // An entry stamped before op_since takes no part in the lookup. A since in
+  // the future (age with the top bit set) leaves nothing to hit.
+  logic [NumEntries-1:0] recent_now;
+  logic [NumEntries-1:0] older_now;
+
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      recent_now[e] = !stage_op[3].since_on || (!since_age_q[CoarseW-1] && age_q[e] <= since_age_q);
+      older_now[e] = near_q[e] && live_now[e] && !recent_now[e];
     end
   end
 
@@ -377,8 +413,10 @@ module bnl_hash_table
     if (stage_valid[3]) begin
       live_q        <= live_now;
       expired_q     <= expired_now;
-      hit_q         <= match_q & live_now;
-      stale_match_q <= match_q & ~live_now;
+      hit_q         <= match_q & live_now & recent_now;
+      stale_match_q <= match_q & ~(live_now & recent_now);
+      older_q       <= older_now;
+      damaged_s5    <= damaged_q;
       for (int b = 0; b < TableBanks; b++) begin
         free_count_q[b] <= FreeCountW'($countones(~live_now[b*TableWays+:TableWays]));
       end
@@ -391,11 +429,14 @@ module bnl_hash_table
   end
 
   // S5: TARGET WAY
-  // A hit wins, then an expired entry of the same key, then the bank with most
-  // free ways, then the oldest entry of all 16.
+  // A hit wins, then an expired or older entry of the same key, then a live
+  // entry older than op_since with the same low key bits, then the bank with
+  // most free ways, then the oldest entry of all 16. The same key goes first
+  // so that a key is never held twice.
   table_bank_t target_bank;
   table_way_t target_way;
   logic target_hit;
+  logic target_older;
 
   always_comb begin
     table_bank_t free_bank;
@@ -415,6 +456,7 @@ module bnl_hash_table
         old_bank_pair[1] : old_bank_pair[0];
 
     target_hit = 1'b0;
+    target_older = 1'b0;
     target_bank = free_bank;
     target_way = '0;
     for (int w = TableWays - 1; w >= 0; w--) begin
@@ -425,9 +467,17 @@ module bnl_hash_table
       target_way  = oldest_way_q[old_bank];
     end
     for (int e = NumEntries - 1; e >= 0; e--) begin
+      if (older_q[e]) begin
+        target_older = 1'b1;
+        target_bank  = table_bank_t'(e / TableWays);
+        target_way   = table_way_t'(e % TableWays);
+      end
+    end
+    for (int e = NumEntries - 1; e >= 0; e--) begin
       if (stale_match_q[e]) begin
-        target_bank = table_bank_t'(e / TableWays);
-        target_way  = table_way_t'(e % TableWays);
+        target_older = older_q[e];
+        target_bank  = table_bank_t'(e / TableWays);
+        target_way   = table_way_t'(e % TableWays);
       end
     end
     for (int e = NumEntries - 1; e >= 0; e--) begin
@@ -437,15 +487,19 @@ module bnl_hash_table
         target_way  = table_way_t'(e % TableWays);
       end
     end
+    if (target_hit) target_older = 1'b0;
     if (!stage_op[4].lookup) begin
-      target_hit  = 1'b0;
-      target_bank = stage_op[4].bank;
-      target_way  = stage_op[4].way;
+      target_hit   = 1'b0;
+      target_older = 1'b0;
+      target_bank  = stage_op[4].bank;
+      target_way   = stage_op[4].way;
     end
   end
 
   // Only the target bank's ways go on, since only they are written back.
   logic target_hit_q;
+  logic target_older_q;
+  logic damaged_s6;
   table_bank_t target_bank_q;
   table_way_t target_way_q;
   logic [TableBanks-1:0] error_banks_q;
@@ -458,6 +512,8 @@ module bnl_hash_table
   always_ff @(posedge clk) begin
     if (stage_valid[4]) begin
       target_hit_q  <= target_hit;
+      target_older_q <= target_older;
+      damaged_s6    <= damaged_s5;
       target_bank_q <= target_bank;
       target_way_q  <= target_way;
       for (int b = 0; b < TableBanks; b++) begin
@@ -517,6 +573,8 @@ module bnl_hash_table
       res_key         <= target_entry.key;
       res_data        <= target_entry.data;
       res_stamp       <= target_entry.stamp;
+      res_stale       <= target_older_q;
+      res_damaged     <= damaged_s6;
       fix_bank        <= '0;
       fix_set         <= '0;
       for (int b = TableBanks - 1; b >= 0; b--) begin

@@ -87,8 +87,18 @@ package bnl_tables_pkg;
   localparam int ResyncCount = 4;
   localparam logic [SeqW:0] RestartBound = (SeqW + 1)'(1) << (SeqW - 2);  // a quarter of the space
 
+  // Learn time in drop-table ticks, modulo 2^15. Drop entries stamped before it
+  // belong to an earlier entry of the node. Once that is past DROP_FORGET, the
+  // time is held a fixed age back (LearnHeldAge) so that it cannot wrap, and a
+  // node silent for LearnSilentTicks node ticks is held back at once. The width
+  // fills the node way's code word to 256 bits.
+  localparam int LearnW = 15;
+  localparam logic [LearnW-1:0] LearnHeldAge = LearnW'(1) << (LearnW - 1);
+  localparam int LearnSilentTicks = 63;
+
   typedef struct packed {
     // window and restart state, not visible to software
+    logic [LearnW-1:0] learned;
     logic seq_valid;
     logic [NumLans-1:0] kept_valid;  // latest frame behind the highest, per LAN
     logic [NumLans-1:0][SeqW-1:0] kept_seq;
