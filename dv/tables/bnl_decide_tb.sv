@@ -49,10 +49,11 @@ module bnl_decide_tb;
   end
 
   longint unsigned time_skip;  // added once to the time of day, then cleared
+  longint unsigned time_step = 64'h1_BD2F;  // 1.739 ns with 16 fraction bits
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    time_bus.now <= time_bus.now + 64'h1_BD2F + time_skip;  // 1.739 ns with 16 fraction bits
+    time_bus.now <= time_bus.now + time_step + time_skip;
     time_skip = 0;
     if (cycle > Watchdog) $fatal(1, "watchdog expired at cycle %0d", cycle);
   end
@@ -1080,6 +1081,8 @@ module bnl_decide_tb;
     bit table_access;
     bit reset_mid;
     int min_rate;
+    int start_tick;
+    int tick_cycles;
     errors = 0;
     cycle = 0;
     commits = 0;
@@ -1125,6 +1128,10 @@ module bnl_decide_tb;
     cfg.cfg.proxy_forget = 16'd3576;
     cfg.cfg.scrub_enable = !$test$plusargs("no_scrub");
     time_bus.now = 64'h0000_0100_0000_0000;
+    // Drop-table ticks can be made to pass every few cycles, from a chosen
+    // start, so that learn times age past their hold and across 2^15 ticks.
+    if ($value$plusargs("start_tick=%d", start_tick)) time_bus.now[CoarseShift+:CoarseW] = start_tick;
+    if ($value$plusargs("tick_cycles=%d", tick_cycles)) time_step = (64'd1 << CoarseShift) / tick_cycles;
     time_bus.ref_cycle = '0;
     time_bus.ref_time = '0;
     rec.valid = 1'b0;

@@ -271,6 +271,8 @@ module bnl_decide_node
 
   logic [LearnW-1:0] now_learn;
   logic [LearnW-1:0] since_age;
+  logic next_tick;
+  logic learned_ahead;
   logic held;
   logic first_frame;
   logic [LearnW-1:0] learned;
@@ -279,11 +281,14 @@ module bnl_decide_node
 
   assign now_learn = now_drop[LearnW-1:0];
   assign since_age = now_learn - b.entry.learned;
+  assign next_tick = b.entry.learned == now_learn + LearnW'(1);
+  assign learned_ahead = b.entry.learned > now_learn;
   assign first_frame = b.fields.part && !b.known;
+  assign held = b.known && ((since_age[LearnW-1] && !next_tick) || b.silent);
 
-  // An age of all ones is a learn time one tick ahead.
-  assign held = b.known && ((since_age[LearnW-1] && since_age != '1) || b.silent);
-
+  // A learn time within 2^14 ticks back takes the top stamp bit from the
+  // present time, less one where its low bits lie ahead. This keeps a second
+  // subtract off the path.
   always_comb begin
     learned  = b.seq_state.learned;
     since_on = 1'b0;
@@ -295,7 +300,7 @@ module bnl_decide_node
       learned = now_learn - LearnHeldAge;
     end else if (b.known) begin
       since_on = 1'b1;
-      since    = now_drop - {{(CoarseW - LearnW) {since_age[LearnW-1]}}, since_age};
+      if (!next_tick) since = {now_drop[CoarseW-1] ^ learned_ahead, b.entry.learned};
     end
   end
 
