@@ -669,11 +669,21 @@ tests were written from the interface note.
        matches its own entry from wrap 0, and the frames after it are
        discarded as repeats until the old entries age.
      - high
-     - None yet. The outcome is stated in the interface note and listed
-       under Known issues. A starting wrap count from a box-wide learn
-       counter, with ``DROP_FORGET`` < ``NODE_FORGET`` as a limit, is the
-       proposed fix.
-     - Not yet written
+     - Each frame is stamped with the drop-table tick at the node stage, in
+       pipeline order, and a node entry keeps its learn time. A lookup hits
+       only entries stamped from the learn time on. A live older entry with
+       the same MAC and sequence number, of any wrap count, is replaced by
+       the next insert and counted as a drop eviction when it came from the
+       other LAN, since its frame's late copy is then delivered again. A
+       loss in the tick of the learn moves the learn time to the next tick.
+       The learn time fills the node way's code word to 256 bits, and
+       ``DROP_FORGET`` is limited to 15,872 ticks so that it cannot wrap.
+     - ``tables_decide_relearn_lan_b_dead`` (100 unique frames discarded on
+       the earlier RTL), ``tables_decide_relearn_late_copy`` (50 copies
+       delivered twice and not counted on the earlier RTL),
+       ``tables_decide_relearn_same_tick``, ``tables_decide_relearn_fast_time``,
+       ``tables_decide_learn_held`` and ``top_relearn``. The discard model
+       has no relearn.
    * - DR-50
      - Runs lost on both LANs counted in full against the skew limit, which
        ruled out plain two-LAN outages that the rule numbers correctly. The

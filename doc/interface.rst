@@ -866,12 +866,45 @@ first frame on. A node that restarts within ``DROP_FORGET`` can meet its own
 stale entries, and a frame whose extended number matches one is discarded
 and counted as a repeat or a duplicate.
 
-A node that is relearned starts again at *w* = 0. When it was removed while
-its drop entries were still live, by eviction, by an uncorrectable error or
-because ``NODE_FORGET`` is shorter than ``DROP_FORGET``, its new extended
-numbers can match those entries. A matching frame is then discarded as a
-repeat or a duplicate although it was never delivered, until the old entries
-age out.
+Relearning
+~~~~~~~~~~
+
+A node that is relearned starts again at *w* = 0, while the drop entries of
+its earlier node entry can still be live. This follows an eviction, an
+uncorrectable node entry, a write or invalidation through table access, or a
+``NODE_FORGET`` shorter than ``DROP_FORGET``. Those entries are kept out of
+the relearned node's lookups by time, so that its new numbers never match
+them.
+
+- Each frame that takes part is stamped with the drop-table tick at the node
+  stage, in the order frames enter the pipeline, and its drop entry holds
+  that stamp as its time.
+- A node entry holds its learn time, the stamp of the frame that learned its
+  sequence state. A lookup for the node hits only entries stamped at or
+  after it. The frame that learns the node hits nothing.
+- A frame that misses and is admitted replaces an entry of the same source
+  MAC and sequence number, of any wrap count, that is live and stamped
+  before the learn time. When that entry came from the other LAN, the frame
+  may be the late copy of the frame that made it, so the replacement is
+  counted in ``MIB_DROP_EVICTIONS`` and raises ``IRQ_DROP_EVICTION``.
+- When a node entry was removed (evicted, found uncorrectable, or written or
+  invalidated through table access) in the same tick as the learn, or the
+  learning lookup read an uncorrectable node entry, the learn time is the
+  next tick. The node's own entries of the rest of that tick then count as
+  earlier ones, and a frame whose first copy came in that tick can be
+  delivered twice, the second time counted as above.
+- The learn time is kept modulo 2\ :sup:`15` ticks. At an age of 16,384
+  ticks, or when the node has not been seen on either LAN for 63 node ticks,
+  it is held 16,384 ticks back, where it excludes nothing live. A node entry
+  written through table access starts held back.
+
+A relearned node therefore never discards a frame for a match with an entry
+of its earlier node entry. A copy whose first copy arrived before the
+relearn is delivered a second time and counted. One case is not counted: the
+frame's own key is still held by an expired entry that the scrubber has not
+yet removed, which the frame then replaces instead. With ``NODE_FORGET`` at
+0 every frame relearns its node, so every second copy is delivered and
+counted.
 
 Drop table
 ~~~~~~~~~~
@@ -914,10 +947,10 @@ it comes, is then delivered a second time.
 
 Each unique LAN frame with a valid trailer reaches the interlink exactly
 once, or twice when its entry was evicted or invalidated by an uncorrectable
-error, both of which are counted. A relearned node is the exception
-described under `Node stage`_. Copies that arrive back to back, even in
-consecutive cycles, see each other's lookup. This holds while the network
-keeps to these limits:
+error, both of which are counted. A relearned node delivers a second copy
+only as described under `Relearning`_, where that copy is counted. Copies
+that arrive back to back, even in consecutive cycles, see each other's
+lookup. This holds while the network keeps to these limits:
 
 - A late copy, which is a frame that arrives after a newer frame of the same
   node has arrived on either LAN, lags the newest frame received by less
@@ -933,6 +966,8 @@ keeps to these limits:
 - ``DROP_FORGET`` is shorter than 256 sequence wraps of the fastest node.
   A node sending 64-byte frames at full rate wraps every 4.4 ms, so the limit
   is 1.1 s.
+- ``DROP_FORGET`` is at most 15,872 ticks (1.04 s), so that the entries of
+  an earlier node entry have aged out before a learn time is held back.
 - A node restarts its sequence only after its entries have aged out, so no
   copy of a frame from before the restart is still on its way. Such a late
   copy can be numbered a wrap apart from its first copy and delivered twice.
@@ -1198,7 +1233,7 @@ and are ignored on a write.
      - LAN of the first copy, 0 for A and 1 for B
    * - 
      - 95:80
-     - time of insertion, 65.536 µs ticks
+     - time of the first copy at the node stage, 65.536 µs ticks
    * - Node
      - 47:0
      - source MAC (key)

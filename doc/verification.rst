@@ -130,6 +130,16 @@ testbenches of their own. Their tests are listed in ``dv/tables``,
        ``tables_decide_ecc_double``
      - Management table operations among frame records, and injected single
        and double-bit errors in the tables.
+   * - ``tables_decide_relearn_lan_b_dead``,
+       ``tables_decide_relearn_late_copy``,
+       ``tables_decide_relearn_same_tick``
+     - A node at wrap 1, reached through three jumps of 20,000, is removed
+       through table access while its drop entries are live. With LAN B
+       dead the relearned frames 100 to 199 must all be delivered. With
+       LAN B 50 frames behind, its copies of 250 to 299 after the relearn
+       must be delivered again and counted as drop evictions, and with the
+       relearn in the tick of the removal every copy of the relearned node
+       in that tick must be.
    * - ``tables_decide_rate_many_nodes``, ``tables_decide_rate_one_node``
      - The record rate with 64 nodes and with one node, which must reach at
        least 39 and 12 records per 100 cycles.
@@ -299,6 +309,13 @@ default build are listed in ``dv/top/tests.list``.
    * - ``top_lan_b_dead``
      - LAN B failing under traffic with remote fault sent back, then
        returning, with every returning copy discarded.
+   * - ``top_relearn``
+     - A node at wrap 1, reached through three jumps of 20,000, has its
+       node entry removed through table access while its drop entries are
+       live, and its next frame comes 70 µs later. On LAN A alone, its 100
+       relearned frames must all be delivered. On both LANs, with LAN B
+       holding back 50 copies over the relearn, those copies must be
+       delivered again and counted as drop evictions.
    * - ``top_lan_b_fail_live``, ``top_lan_a_fail_live``
      - Both LANs at line rate with the same random 64 to 1,522-byte frames,
        LAN A 20 frames ahead, interlink frames at about half its line rate,
@@ -519,8 +536,10 @@ default build are listed in ``dv/top/tests.list``.
    * - ``top_tables_full``
      - One eighth more SANs than proxy entries send on the interlink, and one
        eighth more DANs than node entries on both LANs, all live. Each table
-       must count at least the surplus as evictions, every SAN's first frame
-       must be numbered 0, and every frame must be delivered once.
+       must count at least the surplus as evictions, and every SAN's first
+       frame must be numbered 0. Every frame must be delivered once, or
+       twice with a counted drop eviction, which a DAN learned in the tick
+       of a node eviction may cause (see Known issues).
    * - ``top_node_forget``
      - With ``NODE_FORGET`` at 1, a node whose last-seen times on both LANs
        are written five ticks back must be removed by the scrubber within ten
@@ -1896,19 +1915,38 @@ Discard rules and throughput
   The box then numbers the node's next frames a wrap low, and a frame can
   match a stale entry of the frame one wrap earlier, as it would in a box
   keyed on the bare sequence number. No model or test covers this case.
-- A relearned node starts its wrap count at 0 while its drop entries can
-  still be live. This follows a node eviction, an uncorrectable node entry,
-  or a ``NODE_FORGET`` shorter than ``DROP_FORGET``, which no limit forbids.
-  For a full-rate node with LAN B dead whose entry is lost 3.5 wraps in, the
-  relearned numbers (0, 32,768) onward match the node's own live entries
-  from wrap 0, and its frames are discarded as same-LAN repeats until those
-  entries age out. With both LANs up, a late copy after the relearn is
-  delivered twice and counted only as a node eviction. A box keyed on the
-  bare sequence number fails alike. A starting wrap count taken from a
-  box-wide counter that advances at every learn would separate most cases,
-  and a limit ``DROP_FORGET`` < ``NODE_FORGET`` would cover the aging case.
-  Neither has been built or tested, and no test drives a relearn with live
-  drop entries.
+- A relearned node ignores the drop entries of its earlier node entry by
+  their time stamps (see the interface note's Relearning). The unit tests
+  and ``top_relearn`` remove the node entry through table access, which
+  stands for an eviction or an uncorrectable error but is neither. No test
+  evicts a node or corrupts one while its drop entries are live, and the
+  discard model has no relearn. The late copies of frames
+  from before a relearn are still delivered twice, now counted as drop
+  evictions. They are not counted when an expired entry of the same key
+  awaits the scrubber, and no test drives that case. A node learned in the
+  tick of another node's removal can deliver both copies of its first
+  frames, counted the same way (``tables_decide_relearn_same_tick``). The
+  same holds for every node learned in the tick of a node eviction, because
+  the box does not keep the evicted node's address. In ``top_tables_full``,
+  where the node table is overrun, 278 second copies were delivered and
+  counted this way, where the earlier RTL delivered none.
+- ``DROP_FORGET`` is now limited to 15,872 ticks (1.04 s). The register
+  still takes any 16-bit value, and a longer forget time can let a held
+  learn time wrap, after which a relearned node can again match its earlier
+  entries. No test runs above the limit.
+- The node entry grew by 15 bits for the learn time, which fills its code
+  word to exactly 256 bits, so the node table keeps its macro count. The
+  drop lookup also gained a compare per way against the learn time and a
+  match on the source MAC and sequence number alone. We ran only the first
+  synthesis of ``make pnr`` (the place-and-route build with the units kept)
+  on this RTL and on the RTL before it. By its layout estimate the worst
+  path of ``bnl_decide`` is the record input into the record store at
+  -7.5 ps in both, the three tables' worst paths are at their ports
+  (-9.2, +0.2 and -2.2 ps, against -16.9, -3.4 and -4.3 ps before), and the
+  clock misses by 49 ps against 41 ps before, both times in the ingress
+  unit's time stamp path. The tables' new module names are in the
+  Makefile. Their layouts and equivalence runs, and the full-size
+  synthesis, were not repeated.
 - The node entry grew by 34 bits (the window base and a kept frame per LAN,
   less the run candidates' wrap counts), which widens the node table's bank
   word. Synthesis and the node table's layout and equivalence were run again
@@ -2057,7 +2095,8 @@ and every planted fault runs in CI. These stand against it:
 - the decision pipeline has no passing layout, and the whole block has not
   been laid out
 - ``make ci`` does not finish within 100 minutes on two cores
-- a relearned node can meet its own live drop entries (DR-49)
+- a relearn is covered by unit tests only, with table access standing for
+  an eviction or an uncorrectable error (DR-49)
 - the port FIFO bound under host load has no unbounded proof
 - ``top_seq_restart``, outside the stated restart limit, delivers three
   late copies twice where the earlier rule delivered none

@@ -64,6 +64,11 @@ package bnl_ref_model;
     node_t nodes[mac_t];
     int drop_table[drop_key_t];
     realtime drop_time[drop_key_t];
+    // Entries of a removed node entry, by source MAC and sequence number. A
+    // relearned node never matches them, and its first insert of the same
+    // number replaces one, counted when it came from the other LAN.
+    int earlier_entry[logic [63:0]];
+    bit replaced_counted;  // the last copy passed replaced a counted entry
     longint other_lan_discards = 0;
     int out_of_window = 0;
     int discards = 0;
@@ -242,12 +247,28 @@ package bnl_ref_model;
     // Returns 1 when this copy goes on, 0 when the drop table discards it.
     // Numbering follows the node's highest alone, and the window with its
     // runs only counts out-of-window frames.
+    // A node entry removed through table access: the node is relearned by
+    // its next frame, and its drop entries stay in the table.
+    function void forget_node(mac_t source);
+      drop_key_t keys[$];
+      void'(nodes.delete(source));
+      foreach (drop_table[entry_key]) begin
+        if (entry_key[71:24] == source) keys.push_back(entry_key);
+      end
+      foreach (keys[k]) begin
+        earlier_entry[{keys[k][71:24], keys[k][15:0]}] = drop_table[keys[k]];
+        void'(drop_table.delete(keys[k]));
+        void'(drop_time.delete(keys[k]));
+      end
+    endfunction
+
     function bit discard_pass(int port, mac_t source, logic [15:0] seq);
       node_t node;
       logic [23:0] extended;
       drop_key_t entry_key;
       int lan;
       int other;
+      replaced_counted = 0;
       lan = port == PortLanA ? 0 : 1;
       other = 1 - lan;
       if (!nodes.exists(source)) begin
@@ -327,6 +348,13 @@ package bnl_ref_model;
         discards++;
         return 0;
       end
+      if (earlier_entry.exists({source, seq})) begin
+        if (earlier_entry[{source, seq}] != port) begin
+          count(box_mib(MIB_DROP_EVICTIONS));
+          replaced_counted = 1;
+        end
+        void'(earlier_entry.delete({source, seq}));
+      end
       drop_table[entry_key] = port;
       drop_time[entry_key]  = $realtime;
       return 1;
@@ -379,7 +407,7 @@ package bnl_ref_model;
         end
         if (passed_copies.exists(digest_value)) begin
           passed_copies[digest_value]++;
-          if (!tolerant && !evictions_possible) begin
+          if (!tolerant && !evictions_possible && !replaced_counted) begin
             rule_duplicates++;
             $display("model: both copies numbered apart and delivered: %s",
                      description[digest_value]);

@@ -1437,6 +1437,7 @@ module bnl_tb;
   `include "bnl_tb_regs.svh"
   `include "bnl_tb_tags.svh"
   `include "bnl_tb_losses.svh"
+  `include "bnl_tb_relearn.svh"
 
   task automatic run_test(string name);
     case (name)
@@ -1455,6 +1456,7 @@ module bnl_tb;
       "top_latency": test_latency();
       "top_skew_line_rate": test_skew_line_rate();
       "top_lan_b_dead": test_lan_b_dead();
+      "top_relearn": test_relearn();
       "top_reset_core": test_reset("core", 20);
       "top_reset_core_short": test_reset("core", 1);
       "top_reset_bus": test_reset("bus", 20);

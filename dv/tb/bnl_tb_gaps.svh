@@ -1123,6 +1123,11 @@ task automatic test_tables_full();
   lan_b_in.paused = 0;
   drain();
 
+  // A DAN learned in the drop-table tick of a node eviction delivers both
+  // copies of its frames of that tick and counts the second as a drop
+  // eviction, which the model cannot time.
+  model.count(box_counter(MIB_DROP_EVICTIONS), longint'(dans), 1);
+
   read_box(MIB_PROXY_EVICTIONS, proxy_evictions);
   read_box(MIB_NODE_EVICTIONS, node_evictions);
   misnumbered = 0;
