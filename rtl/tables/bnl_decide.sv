@@ -298,6 +298,15 @@ module bnl_decide
     end
   end
 
+  // Only the drop lookup limits its hits by time, and only the node result
+  // reports uncorrectable ways read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic node_res_stale;
+  logic drop_res_damaged;
+  logic proxy_res_stale;
+  logic proxy_res_damaged;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ENGINE EVENTS
   logic node_corrected;
   logic node_uncorrectable;
@@ -362,7 +371,7 @@ module bnl_decide
       .res_key        (node_res_key),
       .res_data       (node_res_data),
       .res_stamp      (node_res_stamp),
-      .res_stale      (),
+      .res_stale      (node_res_stale),
       .res_damaged    (node_res_damaged),
       .fix_valid      (node_fix_valid),
       .fix_bank       (node_fix_bank),
@@ -526,7 +535,7 @@ module bnl_decide
       .res_data       (drop_res_data),
       .res_stamp      (drop_res_stamp),
       .res_stale      (drop_res_stale),
-      .res_damaged    (),
+      .res_damaged    (drop_res_damaged),
       .fix_valid      (drop_fix_valid),
       .fix_bank       (drop_fix_bank),
       .fix_set        (drop_fix_set),
@@ -590,8 +599,8 @@ module bnl_decide
       .res_key        (proxy_res_key),
       .res_data       (proxy_res_data),
       .res_stamp      (proxy_res_stamp),
-      .res_stale      (),
-      .res_damaged    (),
+      .res_stale      (proxy_res_stale),
+      .res_damaged    (proxy_res_damaged),
       .fix_valid      (proxy_fix_valid),
       .fix_bank       (proxy_fix_bank),
       .fix_set        (proxy_fix_set),
