@@ -148,7 +148,7 @@ PNR_UNITS ?= tsu:bnl_tsu sup:bnl_sup ingress:bnl_ingress port_lan:bnl_port__30a1
   port_interlink:bnl_port__2878cced editor:bnl_editor mgmt:bnl_mgmt \
   drop_table:bnl_hash_table__2b2e41c8 bufmgr:bnl_bufmgr fwd:bnl_fwd \
   node_table:bnl_hash_table__fc469438 decide:bnl_decide
-PNR_FULL_UNITS ?= proxy_table_full:bnl_hash_table__d673cd87
+PNR_FULL_UNITS ?= proxy_table_full:bnl_hash_table__6070d005
 pnr:
 	$(SYNTH_SCRIPT) pnr build/synth/units $(PNR_KEPT_MODULES)
 	$(SYNTH_SCRIPT) default build/synth/units_full $(PNR_KEPT_MODULES)
@@ -170,7 +170,7 @@ EQ_UNITS ?= tsu:bnl_tsu sup:bnl_sup ingress:bnl_ingress \
   bufmgr:bnl_bufmgr fwd:bnl_fwd \
   node_table:bnl_hash_table__fc469438:Entries=256,KeyW=48,PayloadW=182,WriteDelay=11 \
   decide:bnl_decide
-EQ_FULL_UNITS ?= proxy_table_full:bnl_hash_table__d673cd87:Entries=512,KeyW=48,PayloadW=16,WriteDelay=9
+EQ_FULL_UNITS ?= proxy_table_full:bnl_hash_table__6070d005:Entries=512,KeyW=48,PayloadW=16,WriteDelay=9
 eq:
 	rm -f build/eq/summary.txt
 	status=0; \

@@ -1945,8 +1945,10 @@ Discard rules and throughput
   (-9.2, +0.2 and -2.2 ps, against -16.9, -3.4 and -4.3 ps before), and the
   clock misses by 49 ps against 41 ps before, both times in the ingress
   unit's time stamp path. The tables' new module names are in the
-  Makefile. Their layouts and equivalence runs, and the full-size
-  synthesis, were not repeated.
+  Makefile, the full-size proxy table's from the second synthesis of
+  ``make pnr``, whose estimate misses the clock by 61 ps and was not
+  compared with the earlier RTL. The layouts and equivalence runs were not
+  repeated.
 - The node entry grew by 34 bits (the window base and a kept frame per LAN,
   less the run candidates' wrap counts), which widens the node table's bank
   word. Synthesis and the node table's layout and equivalence were run again
