@@ -3,15 +3,21 @@ module bnl_ingress_bound_checker
   import bnl_pkg::*;
 #(
     parameter int FillBound = 8,
-    parameter int FillW = 5
+    parameter int FillW = 5,
+    parameter int TakeLimit = 20,
+    parameter int RecordCountW = 3,
+    parameter int TakeW = 5
 ) (
-    input logic                           clk,
-    input logic                           rst,
-    input logic [NumXgmii-1:0]            port_write,
-    input logic [NumXgmii-1:0]            port_pop,
-    input logic [NumXgmii-1:0][FillW-1:0] fill,
-    input logic                           records_high,
-    input logic                           host_grant
+    input logic                               clk,
+    input logic                               rst,
+    input logic [    NumXgmii-1:0]            port_write,
+    input logic [    NumXgmii-1:0]            port_pop,
+    input logic [    NumXgmii-1:0][FillW-1:0] fill,
+    input logic                               records_high,
+    input logic                               host_grant,
+    input logic [RecordCountW-1:0]            record_count,
+    input logic [       TakeW-1:0]            record_late,
+    input logic                               record_take
 );
 
   for (genvar p = 0; p < NumXgmii; p++) begin : g_port
@@ -23,6 +29,12 @@ module bnl_ingress_bound_checker
     assert property (@(posedge clk) disable iff (rst)
         port_write[p] && fill[p] == FillW'(FillBound) |-> port_pop[p]);
   end
+
+  // The bound holds only while the decision pipeline keeps its take rate, so a
+  // run that breaks the premise fails here rather than passing on its own.
+  a_take_due :
+  assert property (@(posedge clk) disable iff (rst)
+      record_count != '0 && record_late >= TakeW'(TakeLimit - 1) |-> record_take);
 
   a_host_held :
   assert property (@(posedge clk) disable iff (rst) records_high |-> !host_grant);

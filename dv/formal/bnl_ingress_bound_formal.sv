@@ -22,7 +22,9 @@ module bnl_ingress_bound_formal
     localparam int RecordHoldLevel = 2,
     localparam int RecordCountW = $clog2(RecordDepth + 1),
     localparam int TakeW = $clog2(TakeLimit + 1),
-    localparam int SlotW = $clog2(CalendarSlots)
+    localparam int SlotW = $clog2(CalendarSlots),
+    localparam int LineWordW = $clog2(WordsPerLine),
+    localparam int LineCountW = 3
 ) (
     input logic                    clk,
     input logic                    rst,
@@ -273,6 +275,130 @@ module bnl_ingress_bound_formal
 
   always_comb begin
     if (!rst) a_one_push : assert ((record_push & (record_push - 1'b1)) == '0);
+  end
+
+  // INVARIANTS
+  // These strengthen the bound for induction. Each source's words in flight are
+  // followed from the line writer back to the arbiter: the word at the writer,
+  // the word in the first parser stage and the word just granted.
+  logic [NumPorts-1:0]                 at_writer;
+  logic [NumPorts-1:0]                 at_parse;
+  logic [NumPorts-1:0]                 at_grant;
+  logic [NumPorts-1:0][ LineWordW-1:0] line_writer;
+  logic [NumPorts-1:0][ LineWordW-1:0] line_parse;
+  logic [NumPorts-1:0][ LineWordW-1:0] line_grant;
+  logic [NumPorts-1:0]                 parse_closes;
+  logic [NumPorts-1:0]                 grant_closes;
+  logic [NumPorts-1:0][LineCountW-1:0] lines_held;
+
+  for (genvar s = 0; s < NumPorts; s++) begin : g_flight
+    assign at_writer[s] = pipe_valid[1] && (pipe_source[1] == port_e'(s));
+    assign at_parse[s] = pipe_valid[0] && (pipe_source[0] == port_e'(s));
+    assign at_grant[s] = grant_valid && (grant_source == port_e'(s));
+
+    // position in the gather line after each word in flight lands
+    assign line_writer[s] = !at_writer[s] ? g_writer[s].u_writer.fill_word
+        : g_writer[s].u_writer.closes_line ? '0 : g_writer[s].u_writer.fill_word + 1'b1;
+    assign parse_closes[s] = pipe_word[0].last || (line_writer[s] == LineWordW'(WordsPerLine - 1));
+    assign line_parse[s] = !at_parse[s] ? line_writer[s]
+        : parse_closes[s] ? '0 : line_writer[s] + 1'b1;
+    assign grant_closes[s] = grant_word.last || (line_parse[s] == LineWordW'(WordsPerLine - 1));
+    assign line_grant[s] = !at_grant[s] ? line_parse[s]
+        : grant_closes[s] ? '0 : line_parse[s] + 1'b1;
+
+    // full lines, lines closed by words in flight and the open line
+    assign lines_held[s] = LineCountW'(g_writer[s].u_writer.gather_full[0])
+        + LineCountW'(g_writer[s].u_writer.gather_full[1])
+        + LineCountW'(at_writer[s] && g_writer[s].u_writer.closes_line)
+        + LineCountW'(at_parse[s] && parse_closes[s])
+        + LineCountW'(at_grant[s] && grant_closes[s])
+        + LineCountW'(line_grant[s] != '0);
+
+    always_comb begin
+      if (!rst) begin
+        a_parse_closes : assert (!at_parse[s] || u_arb.check_closes == parse_closes[s]);
+        a_grant_closes : assert (!at_grant[s] || u_arb.grant_closes == grant_closes[s]);
+        a_line_pos : assert (u_arb.line_pos[s] == line_grant[s]);
+        a_lines_held : assert (lines_held[s] <= LineCountW'(2));
+        a_gather_order :
+        assert ((g_writer[s].u_writer.fill_index == g_writer[s].u_writer.drain_index)
+            ? (g_writer[s].u_writer.gather_full[0] == g_writer[s].u_writer.gather_full[1])
+            : (g_writer[s].u_writer.gather_full[g_writer[s].u_writer.drain_index]
+            && !g_writer[s].u_writer.gather_full[g_writer[s].u_writer.fill_index]));
+        a_gather_free :
+        assert (!g_writer[s].u_writer.gather_full[g_writer[s].u_writer.fill_index]
+            || g_writer[s].u_writer.fill_word == '0);
+      end
+    end
+  end
+
+  always_comb begin
+    if (!rst) begin
+      a_check_valid : assert (u_arb.check_valid == pipe_valid[0]);
+      a_check_source : assert (!pipe_valid[0] || u_arb.check_source == pipe_source[0]);
+      a_record_count : assert (record_count <= RecordCountW'(RecordDepth));
+      a_record_late : assert (record_late <= TakeW'(TakeLimit - 1));
+    end
+  end
+
+  // Ports carry whole frames of FrameWords words, so the frame position of
+  // every word follows from the count of words read.
+  logic [NumXgmii-1:0][WordW-1:0] frame_writer;
+
+  for (genvar p = 0; p < NumXgmii; p++) begin : g_frame
+    logic [WordW-1:0] frame_parse;
+    logic [WordW-1:0] frame_grant;
+    logic             line_index;
+    logic             drain_last;
+
+    assign frame_writer[p] = read_word[p] - WordW'(at_grant[p]) - WordW'(at_parse[p])
+        - WordW'(at_writer[p]);
+    assign frame_parse = frame_writer[p] + WordW'(at_writer[p]);
+    assign frame_grant = frame_parse + WordW'(at_parse[p]);
+    assign line_index = !g_writer[p].u_writer.fill_index;
+
+    // the next line to drain closes its frame
+    assign drain_last = frame_writer[p][WordW-1]
+        ^ (g_writer[p].u_writer.gather_full[0] ^ g_writer[p].u_writer.gather_full[1]);
+
+    always_comb begin
+      if (!rst) begin
+        a_fill_words : assert (fill[p][WordW-1:0] == write_word[p] - read_word[p]);
+        a_port_open : assert (u_arb.port_open[p] == (read_word[p] != '0));
+        a_writer_word : assert (g_writer[p].u_writer.fill_word == frame_writer[p][LineWordW-1:0]);
+        a_writer_flags :
+        assert (!at_writer[p] || (pipe_word[1].first == (frame_writer[p] == '0)
+            && pipe_word[1].last == (frame_writer[p] == WordW'(FrameWords - 1))
+            && !pipe_word[1].error));
+        a_parse_flags :
+        assert (!at_parse[p] || (pipe_word[0].first == (frame_parse == '0)
+            && pipe_word[0].last == (frame_parse == WordW'(FrameWords - 1))
+            && !pipe_word[0].error));
+        a_grant_flags :
+        assert (!at_grant[p] || (grant_word.first == (frame_grant == '0)
+            && grant_word.last == (frame_grant == WordW'(FrameWords - 1)) && !grant_word.error));
+        a_newest_line :
+        assert (!g_writer[p].u_writer.gather_full[line_index]
+            || (g_writer[p].u_writer.gather_meta[line_index].first == frame_writer[p][WordW-1]
+            && g_writer[p].u_writer.gather_meta[line_index].last == !frame_writer[p][WordW-1]));
+        a_older_line :
+        assert (
+            !g_writer[p].u_writer.gather_full[g_writer[p].u_writer.fill_index]
+            || (g_writer[p].u_writer.gather_meta[g_writer[p].u_writer.fill_index].first
+            == !frame_writer[p][WordW-1]
+            && g_writer[p].u_writer.gather_meta[g_writer[p].u_writer.fill_index].last
+            == frame_writer[p][WordW-1]));
+        a_open_line :
+        assert (frame_writer[p][LineWordW-1:0] == '0
+            || g_writer[p].u_writer.gather_meta[g_writer[p].u_writer.fill_index].first
+            == !frame_writer[p][WordW-1]);
+        a_port_frame :
+        assert (!g_writer[p].u_writer.frame_failed
+            && g_writer[p].u_writer.frame_num_cells == (g_writer[p].u_writer.frame_lines != '0)
+            && g_writer[p].u_writer.frame_lines <= 2
+            && (g_writer[p].u_writer.frame_lines == 1) == drain_last);
+      end
+    end
   end
 
   // REACH

@@ -46,7 +46,9 @@ module bnl_ingress_bound_tb;
 
   bnl_ingress_bound_checker #(
       .FillBound(FillBound),
-      .FillW    (5)
+      .FillW    (5),
+      .TakeLimit(TakeLimit),
+      .TakeW    ($clog2(TakeLimit + 1))
   ) u_checker (
       .clk         (clk),
       .rst         (rst),
@@ -54,7 +56,10 @@ module bnl_ingress_bound_tb;
       .port_pop    (dut.port_pop),
       .fill        (dut.fill),
       .records_high(dut.records_high),
-      .host_grant  (dut.u_arb.host_grant)
+      .host_grant  (dut.u_arb.host_grant),
+      .record_count(dut.record_count),
+      .record_late (dut.record_late),
+      .record_take (record_take)
   );
 
   initial begin
