@@ -1144,8 +1144,11 @@ unit's signals show. The helper invariants of an induction are not.
        With the real arbiter and line writers, ports at line rate, the host
        unconstrained and the pipeline's take rate as the interface note
        requires, no port holds more than 8 words on the core side
-       (``bound``, bounded at 40 cycles from reset, see below).
-     - 226 s, run alone at a load average near 70
+       (``bound``, bounded at 40 cycles from reset, see below). The
+       invariants of the harness on the words in flight and the record
+       queue are proved without a bound (``lemmas``, induction over four
+       steps). The bound itself has no unbounded proof.
+     - 131 s, run alone with one process at a load average near 27
 
 The wall times are those of one passing ``make formal`` run on the RTL of
 this tree, 137 s in all, on an 8-core machine shared with other work (load
@@ -1214,14 +1217,16 @@ Job and task                              Engine            Depth         Run ti
 ``bnl_bufmgr_cells.sby`` ``prove_cover``  ``smtbmc yices``  24            5 s
 ``bnl_bufmgr_cells.sby`` ``bmc``          ``abc bmc3``      12            25 s
 ``bnl_bufmgr_cells.sby`` ``cover``        ``smtbmc yices``  17            10 s
-``bnl_ingress_bound.sby`` ``order``       ``smtbmc yices``  induction, 2  19 s
-``bnl_ingress_bound.sby`` ``bound``       ``abc bmc3``      40            221 s
+``bnl_ingress_bound.sby`` ``order``       ``smtbmc yices``  induction, 2  50 s
+``bnl_ingress_bound.sby`` ``lemmas``      ``smtbmc yices``  induction, 4  58 s
+``bnl_ingress_bound.sby`` ``bound``       ``abc bmc3``      40            129 s
 ========================================  ================  ============  ========
 
 The times are the wall-clock times sby reported in the ``make formal`` run
 above, where the tasks of a job run two at a time. The ingress job's times
-are from a run of that job alone, in the same way, at a load average near
-70. The buffer-manager and ingress jobs carry a time-out of 600 s of their
+are from a run of that job alone with one process (``sby -j 1``), at a load
+average near 27 on 8 cores, so each task's time includes its wait for the
+others. The buffer-manager and ingress jobs carry a time-out of 600 s of their
 own, below the target's limit of 900 s.
 
 The induction on 32 cells did not finish within 12 minutes with yices or 10
@@ -1322,22 +1327,59 @@ pipeline never holds a last word. The property is ``a_fill_bound``: no port
 count exceeds 8 words. With the 7 words that the pointer round trip can add
 on the port side, that fits the 15 usable entries.
 
-The ``bound`` task checks it from reset to 40 cycles, and shows little on
-its own. A copy of the arbiter without the hold also passes it (checked to
-64 cycles), while the random runs below overflow a port FIFO of that copy
-within 650 cycles. The ``cover`` task found no port's last line waiting for
-a record place, which is where a FIFO grows, within 26 cycles before its
-10-minute limit. The ``prove`` task, the same property without a bound
-(``abc pdr``), did not finish in 50 minutes at a load average near 70. Neither
-is a default task.
+The ``lemmas`` task proves, by induction over four steps and with the bound
+left out, the invariants that hold the harness together:
+
+- a port FIFO count agrees with the words written and read, and the arbiter
+  holds a port open exactly while its frame is partly read;
+- for every source, the arbiter's line position is the line writer's
+  position after the words in flight land, and the arbiter's registered
+  line-close flags agree with it;
+- every port word in flight, and every gather line of a port writer, carries
+  the first and last flags of its place in the frame, and a port writer's
+  frame state is never failed and names one cell once its first line is
+  written;
+- a writer holds at most two lines, counting the open line and those that
+  words in flight will close, so no gather line is overwritten;
+- the record queue holds at most four records, and the harness's count of
+  how late the pipeline runs stays below 20.
+
+None of these needs the hold. They pass just as well on a copy of the
+arbiter without it, so they are not a proof of the bound.
+
+The ``bound`` task checks ``a_fill_bound`` from reset to 40 cycles, and
+shows little on its own. A copy of the arbiter without the hold also passes
+it (checked to 64 cycles), while the random runs below overflow a port FIFO
+of that copy within 650 cycles. The ``prove`` task is the same property
+without a bound, by ``abc pdr`` with the invariants of ``lemmas`` taken as
+assumptions. That is sound because ``lemmas`` proves them without assuming
+the bound. It gave no answer in 30 minutes of wall time under sby, at a
+load average near 27 on 8 cores, with PDR at its fourteenth frame. An
+induction over 12 steps fails from a port count already at 8, which only a
+normal write-slot wait then pushes to 9, so the bound is far from
+inductive. We expect an unbounded proof to need an invariant over several
+frames that limits how often the record queue can be full at a port's write
+turn while the host is held, and no such invariant is written yet. The ``cover`` task found no
+port's last line waiting for a record place, which is where a FIFO grows,
+within 26 cycles before its 10-minute limit. Neither ``prove`` nor
+``cover`` is a default task.
+
+The take rate is an assumption of the harness. The decision pipeline is not
+shown to keep it. ``tables_decide_interlock_window`` checks that every
+record is taken within 20 cycles of being offered and that at least 11
+records per 100 cycles are taken over the whole run, which does not bound
+how far the pipeline falls behind one take per 10 cycles over a shorter
+stretch.
 
 The same bound is a concurrent assertion of
 ``dv/formal/bnl_ingress_bound_checker.sv`` (``a_fill_bound``,
 ``a_write_at_bound`` and ``a_host_held``), bound into the harness in
-``ingress_bound_random`` and ``ingress_bound_late_takes`` of ``make test``.
-These run 200,000 cycles with random host frames, and the second lets the
-pipeline take each record as late as the premise allows. They report a
-peak of 4 and 2 words. The arbiter's own properties are also the
+``ingress_bound_random`` and ``ingress_bound_late_takes`` of ``make test``,
+together with ``a_take_due``, which fails a run whose stimulus breaks the
+take rate that the bound assumes. The harness's own invariants run in these
+tests as immediate assertions. The tests run 200,000 cycles with random
+host frames, and the second lets the pipeline take each record as late as
+the premise allows. They report a peak of 4 and 2 words. The arbiter's own properties are also the
 concurrent assertions of ``bnl_ingress_arb_checker`` in every top-level
 test.
 
@@ -2019,9 +2061,10 @@ Discard rules and throughput
   frames per 100 cycles with no port frame lost. The port FIFO bound that
   rests on this rule is checked only to 40 cycles from reset, a check that
   a copy without the hold passes as well, and in random runs of the proof
-  harness. Its unbounded proof did not finish in 50 minutes. The bound also needs the decision
-  pipeline to stay within 10 cycles of one take per 10 cycles while records
-  wait. ``tables_decide_interlock_window``, the worst mix of port records,
+  harness. The harness invariants are proved without a bound, but the
+  bound's own unbounded proof (``prove``) gave no answer in 30 minutes.
+  The bound also needs the decision pipeline to stay within 10 cycles of
+  one take per 10 cycles while records wait, which the harness assumes. ``tables_decide_interlock_window``, the worst mix of port records,
   requires at least 11 records per 100 cycles and no record waiting more
   than 20 cycles, which is close to that premise but does not imply it.
 - Supervision frames that the host sends take the highest class, like those
