@@ -1353,16 +1353,17 @@ it (checked to 64 cycles), while the random runs below overflow a port FIFO
 of that copy within 650 cycles. The ``prove`` task is the same property
 without a bound, by ``abc pdr`` with the invariants of ``lemmas`` taken as
 assumptions. That is sound because ``lemmas`` proves them without assuming
-the bound. It gave no answer in 30 minutes of wall time under sby, at a
-load average near 27 on 8 cores, with PDR at its fourteenth frame. An
-induction over 12 steps fails from a port count already at 8, which only a
-normal write-slot wait then pushes to 9, so the bound is far from
-inductive. We expect an unbounded proof to need an invariant over several
-frames that limits how often the record queue can be full at a port's write
-turn while the host is held, and no such invariant is written yet. The ``cover`` task found no
-port's last line waiting for a record place, which is where a FIFO grows,
-within 26 cycles before its 10-minute limit. Neither ``prove`` nor
-``cover`` is a default task.
+the bound. It gave no answer in 30 minutes of wall time under sby, at a load
+average near 27 on 8 cores, with PDR at its fourteenth frame. With the
+invariants assumed, an induction over 12 steps fails from a port count
+already at 8, which only a normal write-slot wait then pushes to 9, so the
+bound is far from inductive. We expect an unbounded proof to need an
+invariant over several frames that limits how often the record queue can be
+full at a port's write turn while the host is held, and no such invariant is
+written yet. The ``cover`` task found no port's last line waiting for a
+record place, which is where a FIFO grows, within 26 cycles before its
+10-minute limit, in a run before the invariants were added, and it was not
+run again. Neither ``prove`` nor ``cover`` is a default task.
 
 The take rate is an assumption of the harness. The decision pipeline is not
 shown to keep it. ``tables_decide_interlock_window`` checks that every
@@ -1377,11 +1378,11 @@ The same bound is a concurrent assertion of
 ``ingress_bound_random`` and ``ingress_bound_late_takes`` of ``make test``,
 together with ``a_take_due``, which fails a run whose stimulus breaks the
 take rate that the bound assumes. The harness's own invariants run in these
-tests as immediate assertions. The tests run 200,000 cycles with random
-host frames, and the second lets the pipeline take each record as late as
-the premise allows. They report a peak of 4 and 2 words. The arbiter's own properties are also the
-concurrent assertions of ``bnl_ingress_arb_checker`` in every top-level
-test.
+tests as immediate assertions. The tests run 200,000 cycles with random host
+frames, and the second lets the pipeline take each record as late as the
+premise allows. They report a peak of 4 and 2 words. The arbiter's own
+properties are also the concurrent assertions of ``bnl_ingress_arb_checker``
+in every top-level test.
 
 Protocol models
 ---------------
