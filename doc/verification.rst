@@ -1148,7 +1148,7 @@ unit's signals show. The helper invariants of an induction are not.
        invariants of the harness on the words in flight and the record
        queue are proved without a bound (``lemmas``, induction over four
        steps). The bound itself has no unbounded proof.
-     - 131 s, run alone with one process at a load average near 27
+     - 68 s, run alone at a load average near 28
 
 The wall times are those of one passing ``make formal`` run on the RTL of
 this tree, 137 s in all, on an 8-core machine shared with other work (load
@@ -1217,16 +1217,16 @@ Job and task                              Engine            Depth         Run ti
 ``bnl_bufmgr_cells.sby`` ``prove_cover``  ``smtbmc yices``  24            5 s
 ``bnl_bufmgr_cells.sby`` ``bmc``          ``abc bmc3``      12            25 s
 ``bnl_bufmgr_cells.sby`` ``cover``        ``smtbmc yices``  17            10 s
-``bnl_ingress_bound.sby`` ``order``       ``smtbmc yices``  induction, 2  50 s
-``bnl_ingress_bound.sby`` ``lemmas``      ``smtbmc yices``  induction, 4  58 s
-``bnl_ingress_bound.sby`` ``bound``       ``abc bmc3``      40            129 s
+``bnl_ingress_bound.sby`` ``order``       ``smtbmc yices``  induction, 2  19 s
+``bnl_ingress_bound.sby`` ``lemmas``      ``smtbmc yices``  induction, 4  31 s
+``bnl_ingress_bound.sby`` ``bound``       ``abc bmc3``      40            65 s
 ========================================  ================  ============  ========
 
 The times are the wall-clock times sby reported in the ``make formal`` run
 above, where the tasks of a job run two at a time. The ingress job's times
-are from a run of that job alone with one process (``sby -j 1``), at a load
-average near 27 on 8 cores, so each task's time includes its wait for the
-others. The buffer-manager and ingress jobs carry a time-out of 600 s of their
+are from ``make formal FORMAL_JOBS=dv/formal/bnl_ingress_bound.sby``, the
+target run on that job alone, in the same way, at a load average near 28 on
+8 cores. The buffer-manager and ingress jobs carry a time-out of 600 s of their
 own, below the target's limit of 900 s.
 
 The induction on 32 cells did not finish within 12 minutes with yices or 10
