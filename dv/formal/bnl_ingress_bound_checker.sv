@@ -6,7 +6,8 @@ module bnl_ingress_bound_checker
     parameter int FillW = 5,
     parameter int TakeLimit = 20,
     parameter int RecordCountW = 3,
-    parameter int TakeW = 5
+    parameter int TakeW = 5,
+    parameter int RecordDepth = 4
 ) (
     input logic                               clk,
     input logic                               rst,
@@ -17,7 +18,9 @@ module bnl_ingress_bound_checker
     input logic                               host_grant,
     input logic [RecordCountW-1:0]            record_count,
     input logic [       TakeW-1:0]            record_late,
-    input logic                               record_take
+    input logic                               record_take,
+    input logic [RecordCountW-1:0]            host_queued,
+    input logic [RecordCountW-1:0]            host_pending
 );
 
   for (genvar p = 0; p < NumXgmii; p++) begin : g_port
@@ -35,6 +38,11 @@ module bnl_ingress_bound_checker
   a_take_due :
   assert property (@(posedge clk) disable iff (rst)
       record_count != '0 && record_late >= TakeW'(TakeLimit - 1) |-> record_take);
+
+  // queued host records and host last lines on the way
+  a_host_places :
+  assert property (@(posedge clk) disable iff (rst)
+      host_queued + host_pending <= RecordCountW'(RecordDepth - 1));
 
   a_host_held :
   assert property (@(posedge clk) disable iff (rst) records_high |-> !host_grant);

@@ -341,6 +341,44 @@ module bnl_ingress_bound_formal
     end
   end
 
+  // HOST SHARE OF THE RECORD QUEUE
+  // Because the host is held from the hold level on, its queued records and
+  // its last lines still on the way never take all four places.
+  logic [ RecordDepth-1:0] record_host;  // host flag per queued record, oldest in bit 0
+  logic [RecordCountW-1:0] host_queued;
+  logic [RecordCountW-1:0] host_pending;
+  logic [RecordCountW-1:0] push_place;
+
+  assign push_place = record_count - RecordCountW'(record_pop);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      record_host <= '0;
+    end else begin
+      record_host <= record_pop ? (record_host >> 1) : record_host;
+      if (record_push[PORT_HOST]) record_host[push_place] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    host_queued = '0;
+    for (int r = 0; r < RecordDepth; r++) host_queued += RecordCountW'(record_host[r]);
+    host_pending = RecordCountW'(at_writer[PORT_HOST] && pipe_word[1].last)
+        + RecordCountW'(at_parse[PORT_HOST] && pipe_word[0].last)
+        + RecordCountW'(at_grant[PORT_HOST] && grant_word.last);
+    for (int i = 0; i < 2; i++) begin
+      host_pending += RecordCountW'(g_writer[PORT_HOST].u_writer.gather_full[i]
+          && g_writer[PORT_HOST].u_writer.gather_meta[i].last);
+    end
+  end
+
+  always_comb begin
+    if (!rst) begin
+      a_record_host_queued : assert ((record_host >> record_count) == '0);
+      a_host_places : assert (host_queued + host_pending <= RecordCountW'(RecordDepth - 1));
+    end
+  end
+
   // Ports carry whole frames of FrameWords words, so the frame position of
   // every word follows from the count of words read.
   logic [NumXgmii-1:0][WordW-1:0] frame_writer;

@@ -59,7 +59,9 @@ module bnl_ingress_bound_tb;
       .host_grant  (dut.u_arb.host_grant),
       .record_count(dut.record_count),
       .record_late (dut.record_late),
-      .record_take (record_take)
+      .record_take (record_take),
+      .host_queued (dut.host_queued),
+      .host_pending(dut.host_pending)
   );
 
   initial begin
