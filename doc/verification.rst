@@ -1147,7 +1147,9 @@ unit's signals show. The helper invariants of an induction are not.
        (``bound``, bounded at 40 cycles from reset, see below). The
        invariants of the harness on the words in flight and the record
        queue are proved without a bound (``lemmas``, induction over four
-       steps). The bound itself has no unbounded proof.
+       steps), among them that the host's queued records and its last lines
+       on the way never take all four record places. The bound itself has
+       no unbounded proof.
      - 68 s, run alone at a load average near 28
 
 The wall times are those of one passing ``make formal`` run on the RTL of
@@ -1217,8 +1219,8 @@ Job and task                              Engine            Depth         Run ti
 ``bnl_bufmgr_cells.sby`` ``prove_cover``  ``smtbmc yices``  24            5 s
 ``bnl_bufmgr_cells.sby`` ``bmc``          ``abc bmc3``      12            25 s
 ``bnl_bufmgr_cells.sby`` ``cover``        ``smtbmc yices``  17            10 s
-``bnl_ingress_bound.sby`` ``order``       ``smtbmc yices``  induction, 2  19 s
-``bnl_ingress_bound.sby`` ``lemmas``      ``smtbmc yices``  induction, 4  31 s
+``bnl_ingress_bound.sby`` ``order``       ``smtbmc yices``  induction, 2  23 s
+``bnl_ingress_bound.sby`` ``lemmas``      ``smtbmc yices``  induction, 4  32 s
 ``bnl_ingress_bound.sby`` ``bound``       ``abc bmc3``      40            65 s
 ========================================  ================  ============  ========
 
@@ -1342,10 +1344,18 @@ left out, the invariants that hold the harness together:
 - a writer holds at most two lines, counting the open line and those that
   words in flight will close, so no gather line is overwritten;
 - the record queue holds at most four records, and the harness's count of
-  how late the pipeline runs stays below 20.
+  how late the pipeline runs stays below 20;
+- the host's records in the queue and its last lines still on the way
+  (``a_host_places``) never exceed three, so one record place is always
+  left to the ports.
 
-None of these needs the hold. They pass just as well on a copy of the
-arbiter without it, so they are not a proof of the bound.
+Only the last of these needs the hold. On a copy of the arbiter without it
+(a scratch copy, not kept in the tree) the other invariants still pass
+``lemmas``, while a bounded run of the same harness breaks ``a_host_places``
+at step 17, and with the stimulus of ``ingress_bound_random`` both the
+harness and the checker report it within 80 cycles. The host share alone
+does not give the bound, because it says nothing about how long the ports
+wait for the places that are left.
 
 The ``bound`` task checks ``a_fill_bound`` from reset to 40 cycles, and
 shows little on its own. A copy of the arbiter without the hold also passes
@@ -1353,17 +1363,18 @@ it (checked to 64 cycles), while the random runs below overflow a port FIFO
 of that copy within 650 cycles. The ``prove`` task is the same property
 without a bound, by ``abc pdr`` with the invariants of ``lemmas`` taken as
 assumptions. That is sound because ``lemmas`` proves them without assuming
-the bound. It gave no answer in 30 minutes of wall time under sby, at a load
-average near 27 on 8 cores, with PDR at its fourteenth frame. With the
-invariants assumed, an induction over 12 steps fails from a port count
-already at 8, which only a normal write-slot wait then pushes to 9, so the
-bound is far from inductive. We expect an unbounded proof to need an
-invariant over several frames that limits how often the record queue can be
-full at a port's write turn while the host is held, and no such invariant is
-written yet. The ``cover`` task found no port's last line waiting for a
-record place, which is where a FIFO grows, within 26 cycles before its
-10-minute limit, in a run before the invariants were added, and it was not
-run again. Neither ``prove`` nor ``cover`` is a default task.
+the bound. Run before ``a_host_places`` was added, it gave no answer in 30
+minutes of wall time under sby, at a load average near 27 on 8 cores, with
+PDR at its fourteenth frame. With the invariants assumed, an induction over
+12 steps fails from a port count already at 8, which only a normal
+write-slot wait then pushes to 9, so the bound is far from inductive. We
+expect an unbounded proof to need an invariant over several frames that
+limits how often the record queue can be full at a port's write turn while
+the host is held, and no such invariant is written yet. The ``cover`` task
+found no port's last line waiting for a record place, which is where a FIFO
+grows, within 26 cycles before its 10-minute limit, in a run before the
+invariants were added, and it was not run again. Neither ``prove`` nor
+``cover`` is a default task.
 
 The take rate is an assumption of the harness. The decision pipeline is not
 shown to keep it. ``tables_decide_interlock_window`` checks that every
@@ -1374,15 +1385,15 @@ stretch.
 
 The same bound is a concurrent assertion of
 ``dv/formal/bnl_ingress_bound_checker.sv`` (``a_fill_bound``,
-``a_write_at_bound`` and ``a_host_held``), bound into the harness in
-``ingress_bound_random`` and ``ingress_bound_late_takes`` of ``make test``,
-together with ``a_take_due``, which fails a run whose stimulus breaks the
-take rate that the bound assumes. The harness's own invariants run in these
-tests as immediate assertions. The tests run 200,000 cycles with random host
-frames, and the second lets the pipeline take each record as late as the
-premise allows. They report a peak of 4 and 2 words. The arbiter's own
-properties are also the concurrent assertions of ``bnl_ingress_arb_checker``
-in every top-level test.
+``a_write_at_bound``, ``a_host_places`` and ``a_host_held``), bound into the
+harness in ``ingress_bound_random`` and ``ingress_bound_late_takes`` of
+``make test``, together with ``a_take_due``, which fails a run whose
+stimulus breaks the take rate that the bound assumes. The harness's own
+invariants run in these tests as immediate assertions. The tests run 200,000
+cycles with random host frames, and the second lets the pipeline take each
+record as late as the premise allows. They report a peak of 4 and 2 words.
+The arbiter's own properties are also the concurrent assertions of
+``bnl_ingress_arb_checker`` in every top-level test.
 
 Protocol models
 ---------------
