@@ -1,11 +1,12 @@
 # The order task proves the arbiter's service order without a bound, with
 # every input free. The lemmas task proves the harness invariants without a
-# bound: line positions, gather lines and frame flags of the words in flight,
-# and the record queue limits. The bound task checks the port FIFO bound from
-# reset to a fixed depth. The prove task is the same bound without a depth,
-# with the proved invariants taken as assumptions. It is left out of the
-# default run because it has not finished. The cover task looks for a record
-# wait and a growing FIFO within the depth.
+# bound: line positions, gather lines and frame flags of the words in
+# flight, the record queue limits and the host's share of the queue. The
+# bound task checks the port FIFO bound from reset to a fixed depth. The
+# prove task is the same bound without a depth, with the proved invariants
+# taken as assumptions. It is left out of the default run because it has not
+# finished. The cover task looks for a record wait and a growing FIFO within
+# the depth.
 [tasks]
 order default
 lemmas default
