@@ -1150,7 +1150,7 @@ unit's signals show. The helper invariants of an induction are not.
        steps), among them that the host's queued records and its last lines
        on the way never take all four record places. The bound itself has
        no unbounded proof.
-     - 68 s, run alone at a load average near 28
+     - 40 s, run alone at a load average near 21
 
 The wall times are those of one passing ``make formal`` run on the RTL of
 this tree, 137 s in all, on an 8-core machine shared with other work (load
@@ -1219,15 +1219,15 @@ Job and task                              Engine            Depth         Run ti
 ``bnl_bufmgr_cells.sby`` ``prove_cover``  ``smtbmc yices``  24            5 s
 ``bnl_bufmgr_cells.sby`` ``bmc``          ``abc bmc3``      12            25 s
 ``bnl_bufmgr_cells.sby`` ``cover``        ``smtbmc yices``  17            10 s
-``bnl_ingress_bound.sby`` ``order``       ``smtbmc yices``  induction, 2  23 s
-``bnl_ingress_bound.sby`` ``lemmas``      ``smtbmc yices``  induction, 4  32 s
-``bnl_ingress_bound.sby`` ``bound``       ``abc bmc3``      40            65 s
+``bnl_ingress_bound.sby`` ``order``       ``smtbmc yices``  induction, 2  13 s
+``bnl_ingress_bound.sby`` ``lemmas``      ``smtbmc yices``  induction, 4  16 s
+``bnl_ingress_bound.sby`` ``bound``       ``abc bmc3``      40            39 s
 ========================================  ================  ============  ========
 
 The times are the wall-clock times sby reported in the ``make formal`` run
 above, where the tasks of a job run two at a time. The ingress job's times
 are from ``make formal FORMAL_JOBS=dv/formal/bnl_ingress_bound.sby``, the
-target run on that job alone, in the same way, at a load average near 28 on
+target run on that job alone, in the same way, at a load average near 21 on
 8 cores. The buffer-manager and ingress jobs carry a time-out of 600 s of their
 own, below the target's limit of 900 s.
 
@@ -1365,16 +1365,17 @@ without a bound, by ``abc pdr`` with the invariants of ``lemmas`` taken as
 assumptions. That is sound because ``lemmas`` proves them without assuming
 the bound. Run before ``a_host_places`` was added, it gave no answer in 30
 minutes of wall time under sby, at a load average near 27 on 8 cores, with
-PDR at its fourteenth frame. With the invariants assumed, an induction over
-12 steps fails from a port count already at 8, which only a normal
-write-slot wait then pushes to 9, so the bound is far from inductive. We
-expect an unbounded proof to need an invariant over several frames that
-limits how often the record queue can be full at a port's write turn while
-the host is held, and no such invariant is written yet. The ``cover`` task
-found no port's last line waiting for a record place, which is where a FIFO
-grows, within 26 cycles before its 10-minute limit, in a run before the
-invariants were added, and it was not run again. Neither ``prove`` nor
-``cover`` is a default task.
+PDR at its fourteenth frame. A second run with ``a_host_places`` among the
+assumptions gave no answer in 14 minutes, at its thirteenth frame. With the
+invariants assumed, an induction over 12 steps fails from a port count
+already at 8, which only a normal write-slot wait then pushes to 9, so the
+bound is far from inductive. We expect an unbounded proof to need an
+invariant over several frames that limits how often the record queue can be
+full at a port's write turn while the host is held, and no such invariant is
+written yet. The ``cover`` task found no port's last line waiting for a
+record place, which is where a FIFO grows, within 26 cycles before its
+10-minute limit, in a run before the invariants were added, and it was not
+run again. Neither ``prove`` nor ``cover`` is a default task.
 
 The take rate is an assumption of the harness. The decision pipeline is not
 shown to keep it. ``tables_decide_interlock_window`` checks that every
