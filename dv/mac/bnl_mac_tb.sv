@@ -90,8 +90,9 @@ module bnl_mac_tb;
 
   // NO TRANSFER IN RESET
   // Registers take a synchronous reset at its first edge, so the rule holds from the
-  // second reset cycle on.
-  logic core_in_reset = 1'b1;
+  // second reset cycle on. Before that edge the port's outputs are whatever its flops
+  // started with, so every core-side monitor ignores the port while the core is reset.
+  logic core_in_reset = 1'b0;
 
   always @(posedge clk_core) begin
     if (rst_core && core_in_reset && tx.ready) fail("egress ready during core reset");
@@ -142,7 +143,7 @@ module bnl_mac_tb;
   logic link_was_up = 1'b0;
 
   always @(posedge clk_core) begin
-    if (ctl.port_ready) begin
+    if (!rst_core && ctl.port_ready) begin
       if (link_was_up && !ctl.link_up) link_drops++;
       link_was_up <= ctl.link_up;
     end
@@ -344,7 +345,7 @@ module bnl_mac_tb;
   end
 
   always @(posedge clk_core) begin
-    if (rx.valid && rx.ready) begin
+    if (!rst_core && rx.valid && rx.ready) begin
       if (rx.word.first) begin
         if (rx_collect.size() != 0 && !lossy) fail("receive: first word inside a frame");
         rx_collect.delete();
@@ -415,7 +416,7 @@ module bnl_mac_tb;
   mac_stat_t tx_stats[$];
 
   always @(posedge clk_core) begin
-    if (stat.valid) begin
+    if (!rst_core && stat.valid) begin
       if (stat.stat.tx) tx_stats.push_back(stat.stat);
       else rx_stats.push_back(stat.stat);
     end

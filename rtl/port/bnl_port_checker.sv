@@ -25,8 +25,10 @@ module bnl_port_checker
   assert property (@(posedge clk_core) disable iff (rst_core) tx_ready |-> port_ready);
 
   // Registers take the reset at its first edge, so the rule holds from the second cycle.
+  // A sequence marks that cycle, because $past at the first edge returns the sampling
+  // register's initial value, which a random start may set.
   a_nothing_in_reset :
-  assert property (@(posedge clk_core) rst_core && $past(rst_core) |-> !rx_valid && !tx_ready);
+  assert property (@(posedge clk_core) rst_core ##1 rst_core |-> !rx_valid && !tx_ready);
 
   c_tx_taken_first_cycle :
   cover property (@(posedge clk_core) !port_ready ##1 port_ready && tx_valid && tx_ready);
