@@ -2102,16 +2102,41 @@ Planted faults and tests
   it no longer occurs.
 - ``bufmgr_random_start``, ``mac_random_start_*`` and ``top_random_start_*``
   start from random two-state values of the named module in the simulator.
-  Under ``make coverage`` they still start from Verilator's own initial
-  values. Verilator's random initialisation (``+verilator+rand+reset+2``
-  with the test's seed) cannot be limited to one module and also draws the
-  testbench's state. With it, ``bufmgr_random_start`` and
-  ``mac_random_start_resets`` passed, but the MAC model of
-  ``mac_random_start_random`` failed with seeds 33 (its own, "receive: frame
-  without a first word" at 870 ns), 34 and 35 ("statistics: 301 receive
-  records for 300 frames"), and passed with seed 36 and with every seed
-  without it. Whether the port or the testbench keeps the drawn state past
-  the reset has not been traced. The top-level tests were not tried.
+  Verilator can start them from random values too, with the model built
+  with ``--x-initial unique --x-assign unique`` and run with
+  ``+verilator+rand+reset+2`` and ``+verilator+seed+N``. This draws every
+  variable that has no initial value, the testbench's included, and cannot
+  be limited to one module. ``make coverage`` does not pass these options
+  yet, so under it the tests still start from Verilator's own initial
+  values. We ran each test this way by hand, not through a make target, for
+  its own seed and the next five, on models built with the other options of
+  ``dv/scripts/coverage.py`` but without coverage.
+
+  The MAC testbench and the port checker used to take the port's outputs at
+  the first core edge (870 ps), before the synchronous reset had cleared the
+  port's flops. A random statistics valid then gave one receive record too
+  many (seeds 34 and 35 of ``mac_random_start_random``), a random ingress
+  word gave a frame without a first word, and the reset rule of
+  ``bnl_port_checker`` read that edge through ``$past``, whose sampling
+  register is also drawn (seed 33). The monitors now ignore the port while
+  the core is in reset, and the rule marks the second reset cycle with a
+  sequence. We found no port state that outlasts the reset.
+  ``mac_random_start_random`` (seeds 33 to 38) and
+  ``mac_random_start_resets`` (seeds 32 to 37) pass.
+
+  ``bufmgr_random_start`` passes with seeds 15, 16, 17 and 19 and fails with
+  seeds 18 and 20, both at the first clock edge on ``a_pointers`` of
+  ``bnl_bufmgr_fifo_checker`` in the release unit's handle and cell FIFOs.
+  The buffer manager resets its units from ``core_rst``, a flop copy of
+  ``rst`` without a reset of its own, and the FIFO checkers are disabled by
+  that copy. When it starts low, the first edge checks pointers that still
+  hold their random values. The run stops at that assertion, so the rest of
+  it was not seen. The checkers should also be held off until the copy has
+  been loaded once.
+
+  ``top_random_start_*`` have not been run with Verilator's random
+  initialisation. The C++ build of the top-level model did not finish in
+  the time available.
 - The admission paragraph of the interface note states three bounds that
   ``top_oversubscribed`` derives its refusal range from: an average gap of
   at most 12 + 3/N bytes over N back-to-back frames, at most four frames of
