@@ -2110,7 +2110,9 @@ Planted faults and tests
   yet, so under it the tests still start from Verilator's own initial
   values. We ran each test this way by hand, not through a make target, for
   its own seed and the next five, on models built with the other options of
-  ``dv/scripts/coverage.py`` but without coverage.
+  ``dv/scripts/coverage.py`` but without coverage. The MAC and buffer
+  manager models were compiled at ``-O1`` and the top-level model at
+  ``-O0``.
 
   The MAC testbench and the port checker used to take the port's outputs at
   the first core edge (870 ps), before the synchronous reset had cleared the
@@ -2134,9 +2136,13 @@ Planted faults and tests
   it was not seen. The checkers should also be held off until the copy has
   been loaded once.
 
-  ``top_random_start_*`` have not been run with Verilator's random
-  initialisation. The C++ build of the top-level model did not finish in
-  the time available.
+  ``top_random_start_lan_to_interlink`` (seeds 77 to 82) and
+  ``top_random_start_interlink_to_lans`` (seeds 78 to 83) pass, except with
+  seed 80. Both tests then fail on the same assertion in the release
+  unit's handle FIFO at 3 ns, just after the testbench turns the bound
+  assertions back on two core edges into the run, so this is most likely
+  the same start value of the registered reset. It has not been traced
+  further.
 - The admission paragraph of the interface note states three bounds that
   ``top_oversubscribed`` derives its refusal range from: an average gap of
   at most 12 + 3/N bytes over N back-to-back frames, at most four frames of
