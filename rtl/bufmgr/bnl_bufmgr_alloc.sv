@@ -46,16 +46,21 @@ module bnl_bufmgr_alloc
 );
 
 
-  logic                         pick_valid;
-  cell_t                        pick_cell;
-  logic  [          SpaceW-1:0] prefetch_count;
-  logic  [          SpaceW-1:0] prefetch_space;
-  logic                         prefetch_empty;
-  logic                         return_valid;
-  cell_t [MaxCellsPerFrame-1:0] return_cells;
-  logic  [MaxCellsPerFrame-1:0] return_mask;
-  logic  [   CellsInFrameW-1:0] return_count;
-  logic  [        NumCells-1:0] reclaim_map;
+  logic                               pick_valid;
+  cell_t                              pick_cell;
+  logic        [          SpaceW-1:0] prefetch_count;
+  logic        [          SpaceW-1:0] prefetch_space;
+  logic                               prefetch_empty;
+  logic                               return_valid;
+  cell_t       [MaxCellsPerFrame-1:0] return_cells;
+  logic        [MaxCellsPerFrame-1:0] return_mask;
+  logic        [   CellsInFrameW-1:0] return_count;
+  logic        [        NumCells-1:0] reclaim_map;
+  cell_count_t                        back_count;
+  cell_count_t                        free_kept;
+  cell_count_t                        free_popped;
+  cell_count_t                        alloc_kept;
+  cell_count_t                        alloc_popped;
 
   // FIND FIRST FREE CELL
   bnl_bufmgr_finder #(
@@ -127,6 +132,17 @@ module bnl_bufmgr_alloc
     if (reclaim_valid) reclaim_map[reclaim_word*WordW+:WordW] = reclaim_bits;
   end
 
+  // COUNTS WITH AND WITHOUT A POP
+  // The pop comes late from the line writers, so both sums are formed from
+  // registers and the pop only picks one. A pop needs a prefetched cell, which
+  // free_cells includes, so free_popped never wraps.
+  assign back_count = cell_count_t'(return_count) +
+      (reclaim_valid ? cell_count_t'(reclaim_count) : '0);
+  assign free_kept = free_cells + back_count;
+  assign free_popped = (free_cells - 1'b1) + back_count;
+  assign alloc_kept = alloc_cells - back_count;
+  assign alloc_popped = (alloc_cells + 1'b1) - back_count;
+
   // BITMAPS AND COUNTS
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -137,10 +153,8 @@ module bnl_bufmgr_alloc
     end else begin
       free_map <= (free_map & ~picked_now) | returned_now | reclaim_map;
       uncommitted_map <= (uncommitted_map | picked_now) & ~committed_now & ~returned_now;
-      free_cells <= free_cells + cell_count_t'(return_count) + (reclaim_valid ?
-          cell_count_t'(reclaim_count) : '0) - cell_count_t'(head_pop);
-      alloc_cells <= alloc_cells - cell_count_t'(return_count) - (reclaim_valid ?
-          cell_count_t'(reclaim_count) : '0) + cell_count_t'(head_pop);
+      free_cells <= head_pop ? free_popped : free_kept;
+      alloc_cells <= head_pop ? alloc_popped : alloc_kept;
     end
   end
 

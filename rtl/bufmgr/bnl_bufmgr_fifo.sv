@@ -22,11 +22,17 @@ module bnl_bufmgr_fifo #(
   logic [PtrW-1:0] read_ptr;
   logic do_push;
   logic do_pop;
+  logic [CountW-1:0] count_pushed;
+  logic [CountW-1:0] count_popped;
 
   assign empty = (count == '0);
   assign do_push = push && !clear;
   assign do_pop = pop && !empty && !clear;
   assign head = entries[read_ptr];
+
+  // The pop of the cell prefetch comes late, so it only picks between two counts.
+  assign count_pushed = count + CountW'(do_push);
+  assign count_popped = count_pushed - 1'b1;
 
   // POINTERS AND OCCUPANCY
   always_ff @(posedge clk) begin
@@ -42,7 +48,7 @@ module bnl_bufmgr_fifo #(
       if (do_pop) begin
         read_ptr <= (read_ptr == PtrW'(Depth - 1)) ? '0 : read_ptr + 1'b1;
       end
-      count <= count + CountW'(do_push) - CountW'(do_pop);
+      count <= do_pop ? count_popped : count_pushed;
       for (int i = 0; i < Depth; i++) begin
         if (do_push && write_ptr == PtrW'(i)) begin
           occupied[i] <= 1'b1;
