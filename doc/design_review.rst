@@ -730,3 +730,22 @@ tests were written from the interface note.
        table tests. No test commits one of these fields in the cycles around
        a frame's arrival. ``make pnr`` run ``decide`` of this RTL stopped
        at router DRC violations before its timing report (see Known issues).
+   * - DR-53
+     - The allocator's free and allocated cell counts and its prefetch count
+       added the line writers' cell pop in the same adders as the returned
+       and reclaimed cells. The pop is settled only at the end of the drain
+       decision (the drained line's first flag, the cell request and the
+       take), so ``make synth`` missed 1,739 ps there by 486 ps (ideal
+       clocks) on the full-size build.
+     - high
+     - The counts add the returned and reclaimed cells from registers, once
+       as they are and once with the pop taken off, and the pop only picks
+       one of the two sums. The small FIFOs count the same way. The counts
+       stay exact and change in the same cycle as before, so the interface
+       note and the checkers are unchanged.
+     - The ``bufmgr`` tests, ``top_worst_rate``, ``top_worst_rate_shared``,
+       ``top_worst_rate_short_host``, ``top_oversubscribed``,
+       ``top_lan_to_interlink``, ``top_lan_b_fail_live``,
+       ``bnl_bufmgr_cells.sby`` and ``bnl_bufmgr_audit.sby`` (the count
+       invariants), ``make synth`` (no buffer-manager endpoint among the 20
+       worst) and ``make pnr`` of the unit at 64 KiB (WC setup met by 18.9 ps)

@@ -1510,8 +1510,8 @@ cells below, and every RAM macro is a platform fakeram or fakeregfile.
      - Macros
      - Make target
    * - Full size (``rtl/build/default.f``)
-     - 474,247
-     - 113,664
+     - 471,549
+     - 113,778
      - 145
      - ``make synth``
    * - Place and route (``rtl/build/pnr.f``)
@@ -1520,25 +1520,28 @@ cells below, and every RAM macro is a platform fakeram or fakeregfile.
      - 41
      - ``make synth-pnr``
 
-Both runs are of this tree and wrote no warning. By the synthesis estimate
-of the layout the core clock is met with 61 ps to spare on the full-size
-build and 19 ps on the place-and-route build, on a path from the node kind
-register of the decision pipeline to the node table's write line. The port
-clocks have at least 1,845 ps to spare.
+The full-size run is of this tree. The place-and-route run is of the tree
+before the allocator counts were restructured (DR-53) and has not been
+repeated. Neither run wrote a warning. By the synthesis estimate of the
+layout the core clock is met with 1 ps to spare on the full-size build, on
+a path from the late proxy kind register of the decision pipeline to the
+proxy table's write line, and with 19 ps on the place-and-route build, from
+the node kind register to the node table's write line. The port clocks have
+at least 1,804 ps to spare on the full-size build.
 
 Synthesis also times the core clock with ideal clocks and wires estimated
 by fan-out alone, before any repair. By that count the worst path misses
-1,739 ps by 486 ps on the full-size build and by 139 ps on the
-place-and-route build. On the full-size build the 17 worst endpoints are
-the buffer manager's free and allocated cell counts (11 bits at 1,024
-cells) and the prefetch count, all from the drain index of line writer 0,
-through the writer's drop and release selects into the count adders. On the
-place-and-route build the worst is the leak audit's countdown. Before the
-owed masks were pipelined they were the worst path, 211 ps short, and
-after it the forwarding port 2 queue counters were, 258 ps short, in a run
-of the tree before the buffer manager took its reset from a local copy.
-The unit layout of the buffer manager at 64 KiB meets WC setup, but the
-allocator counts at full size have not been laid out.
+1,739 ps by 133 ps on the full-size build, at the queue counters of
+forwarding port 2, and by 139 ps on the place-and-route build, at the leak
+audit's countdown. No buffer-manager endpoint is among the 20 worst of the
+full-size build, which reach down to 50.5 ps short. Before DR-53 the 17
+worst endpoints of the full-size build were the allocator's free and
+allocated cell counts and its prefetch count, 486 ps short, on paths from
+the drain index of line writer 0 through the drain decision and the cell
+pop into the count adders. Before the owed masks were pipelined they were
+the worst path, 211 ps short.
+The unit layout of the buffer manager at 64 KiB meets WC setup with
+18.9 ps to spare (``make pnr``, see Unit layouts).
 
 ``make synth-check`` finds no path from an input pin to an output pin of
 either netlist.
@@ -1604,18 +1607,20 @@ slack columns give the worst slack and the total negative slack in
 picoseconds. All twelve units pass, and the decision pipeline's flat run
 fails.
 
-The buffer manager's row is from a later run of the same steps for that
-unit alone, with ``NUM_CORES`` at 3 on a machine with a load average between
-8 and 30, so its wall time is not comparable with the others. It took three
-changes to close. Before its owed masks were pipelined it missed WC setup by
+The buffer manager's rows are from later runs of the same steps for that
+unit alone on this tree, with the allocator counts of DR-53, as ``make pnr``
+with ``PNR_UNITS`` set to ``bufmgr:bnl_bufmgr`` and ``PNR_FULL_UNITS`` to
+``bufmgr_full:bnl_bufmgr``. ``NUM_CORES`` was 2 on a machine with a load
+average between 25 and 37, so their wall times are not comparable with the
+others. The unit took three changes to close at 64 KiB. Before its owed masks were pipelined it missed WC setup by
 50.7 ps (total 101.4 ps), from the enqueue FIFO's handles to the release
 flags. The pipelined masks left one path 5.6 ps short (83,853 cells), from
 the reset input to the writers' room output. With the registers reset from
 a local copy the worst path was the audit interval, from the configuration
 input through the 32-bit compare with the countdown, 12.4 ps short (total
 31.4 ps, 82,131 cells). With the interval registered in the audit before
-the compare (DR-51), the unit meets WC setup with 20.0 ps to spare, and
-``make eq`` proves this layout equal to its RTL.
+the compare (DR-51), it met WC setup with 20.0 ps to spare, and ``make eq``
+proved that layout equal to its RTL.
 
 The node table's row is from a later run of the same steps for that unit
 alone, after its entries grew from 133 to 167 bits of payload with the new
@@ -1648,7 +1653,7 @@ Unit                         Cells  Macros  WC setup        WC hold     BC setup
 ``bnl_editor``              31,709       0  136.3 / 0.0     43.3 / 0.0  230.8 / 0.0  24.0 / 0.0    0  0.9 min    pass
 ``bnl_mgmt``                36,546       2  38.9 / 0.0      43.4 / 0.0  210.1 / 0.0  10.4 / 0.0    0  1.1 min    pass
 drop table, 1,024 entries   49,874       8  90.2 / 0.0      29.5 / 0.0  594.9 / 0.0  18.3 / 0.0    0  1.6 min    pass
-``bnl_bufmgr``, 64 KiB      83,703       9  20.0 / 0.0      42.1 / 0.0  196.1 / 0.0  6.2 / 0.0     0  5.4 min    pass
+``bnl_bufmgr``, 64 KiB      83,751       9  18.9 / 0.0      52.3 / 0.0  185.7 / 0.0  6.4 / 0.0     0  30.5 min   pass
 ``bnl_fwd``                 79,407       0  166.9 / 0.0     58.0 / 0.0  248.3 / 0.0  26.5 / 0.0    0  1.7 min    pass
 proxy table, 128 entries    85,475       0  63.4 / 0.0      49.1 / 0.0  582.7 / 0.0  17.4 / 0.0    0  2.1 min    pass
 proxy table, 512 entries    41,339       8  154.2 / 0.0     44.9 / 0.0  618.6 / 0.0  20.6 / 0.0    0  20.5 min   pass
@@ -2223,10 +2228,9 @@ Implementation
   which a changed interval is taken up.
 - On both builds the core clock passes synthesis only by the synthesis
   estimate of the layout (``make synth`` and ``make synth-pnr``). Timed with
-  ideal clocks and wires by fan-out alone the worst paths miss, by 486 ps
-  on the full-size build in the buffer manager's allocator counts, so a
-  layout of the whole block may still miss 1,739 ps. Those counts are the
-  path to restructure next, as the owed masks were.
+  ideal clocks and wires by fan-out alone the worst paths miss, by 133 ps
+  on the full-size build at the forwarding port 2 queue counters, so a
+  layout of the whole block may still miss 1,739 ps.
 - The routed equivalence proofs start from power-up. A proof from the
   units' resets reports differences on most units, so ``make eq-reset``
   fails. The first difference of the supervision, ingress and editor units
@@ -2248,5 +2252,5 @@ and every planted fault runs in CI. These stand against it:
 - the port FIFO bound under host load has no unbounded proof
 - ``top_seq_restart``, outside the stated restart limit, delivers three
   late copies twice where the earlier rule delivered none
-- by the ideal-clock count the full-size build misses 1,739 ps by 486 ps
-  in the buffer manager's allocator counts
+- by the ideal-clock count the full-size build misses 1,739 ps by 133 ps
+  at the forwarding port 2 queue counters
