@@ -748,4 +748,5 @@ tests were written from the interface note.
        ``top_lan_to_interlink``, ``top_lan_b_fail_live``,
        ``bnl_bufmgr_cells.sby`` and ``bnl_bufmgr_audit.sby`` (the count
        invariants), ``make synth`` (no buffer-manager endpoint among the 20
-       worst) and ``make pnr`` of the unit at 64 KiB (WC setup met by 18.9 ps)
+       worst), ``make pnr`` of the unit at 64 KiB (WC setup met by 18.9 ps)
+       and ``make eq`` of that layout

@@ -1169,6 +1169,16 @@ shown. ``cover`` passed at depth 17 in 181 s (25 s of process time), and
 for the recovery's registered handles were added. ``bmc`` was not run
 again.
 
+After the allocator counts were changed (DR-53) both jobs were run with
+``sby`` at a load average between 25 and 37, with every task passing. The
+limit of 600 s in the job files counts from the start of the call, so the
+tasks that ran into it behind a slow task of the same call were run again
+alone. In the cell job ``prove`` passed in 389 s (141 s of process time) and
+``prove_cover`` in 39 s, and alone ``cover`` passed in 114 s and ``bmc`` in
+472 s, after one run alone that stopped at the limit after depth 10. In the
+audit job ``prove`` passed in 583 s and ``cover`` alone in 42 s. These
+tasks were not run as one ``make formal`` job.
+
 Both harnesses reduce the descriptor table to the last descriptor written
 per handle with the real read latency, and any answer may come back
 unreadable. The inductions rest on invariants stated in the harnesses beside
@@ -1743,7 +1753,7 @@ Results of ``make eq`` (with ``EQ_PNR_DIR`` set to the folder of the layout
 runs) are listed below, for the layouts that ``make pnr`` made of the RTL of
 this tree. The buffer manager's row is from a later run of ``make eq`` with
 ``EQ_UNITS`` set to that unit alone, on the layout in its row of Unit
-layouts, on a machine with a load average near 17. Every unit of
+layouts, on a machine with a load average near 30. Every unit of
 ``PNR_UNITS`` but the decision pipeline had a routed netlist and passed. The
 decision pipeline's layout fails and is of the earlier RTL, so it has no
 proof. The buffer manager's and node table's rows are from later runs of
@@ -1830,10 +1840,10 @@ repository.
      - on
    * - ``bufmgr``
      - ``bnl_bufmgr``
-     - 83,703, 9
-     - ``e7d2810fb194``
+     - 83,751, 9
+     - ``e7e79d68319e``
      - pass
-     - 107 s
+     - 123 s
      - on
    * - ``fwd``
      - ``bnl_fwd``
