@@ -1551,7 +1551,8 @@ the drain index of line writer 0 through the drain decision and the cell
 pop into the count adders. Before the owed masks were pipelined they were
 the worst path, 211 ps short.
 The unit layout of the buffer manager at 64 KiB meets WC setup with
-18.9 ps to spare (``make pnr``, see Unit layouts).
+18.9 ps to spare (``make pnr``, see Unit layouts), but the allocator counts
+at full size have not been laid out.
 
 ``make synth-check`` finds no path from an input pin to an output pin of
 either netlist.
@@ -1617,12 +1618,14 @@ slack columns give the worst slack and the total negative slack in
 picoseconds. All twelve units pass, and the decision pipeline's flat run
 fails.
 
-The buffer manager's rows are from later runs of the same steps for that
+The buffer manager's row is from a later run of the same steps for that
 unit alone on this tree, with the allocator counts of DR-53, as ``make pnr``
-with ``PNR_UNITS`` set to ``bufmgr:bnl_bufmgr`` and ``PNR_FULL_UNITS`` to
-``bufmgr_full:bnl_bufmgr``. ``NUM_CORES`` was 2 on a machine with a load
-average between 25 and 37, so their wall times are not comparable with the
-others. The unit took three changes to close at 64 KiB. Before its owed masks were pipelined it missed WC setup by
+with ``PNR_UNITS`` set to ``bufmgr:bnl_bufmgr``. ``NUM_CORES`` was 2 on a
+machine with a load average between 25 and 37, so its wall time is not
+comparable with the others. A full-size run of the unit in the same call
+(``PNR_FULL_UNITS`` set to ``bufmgr_full:bnl_bufmgr``) has not finished, so
+the allocator counts at full size have not been laid out. The unit took
+three changes to close at 64 KiB. Before its owed masks were pipelined it missed WC setup by
 50.7 ps (total 101.4 ps), from the enqueue FIFO's handles to the release
 flags. The pipelined masks left one path 5.6 ps short (83,853 cells), from
 the reset input to the writers' room output. With the registers reset from
