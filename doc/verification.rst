@@ -1530,8 +1530,9 @@ cells below, and every RAM macro is a platform fakeram or fakeregfile.
      - 41
      - ``make synth-pnr``
 
-The full-size run is of this tree. The place-and-route run is of the tree
-before the allocator counts were restructured (DR-53) and has not been
+The full-size run is of the tree with the allocator counts of DR-53, before
+the latest changes to the decision pipeline and the hashed tables were
+merged. The place-and-route run is of the tree before DR-53 and has not been
 repeated. Neither run wrote a warning. By the synthesis estimate of the
 layout the core clock is met with 1 ps to spare on the full-size build, on
 a path from the late proxy kind register of the decision pipeline to the
