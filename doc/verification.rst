@@ -1624,8 +1624,10 @@ unit alone on this tree, with the allocator counts of DR-53, as ``make pnr``
 with ``PNR_UNITS`` set to ``bufmgr:bnl_bufmgr``. ``NUM_CORES`` was 2 on a
 machine with a load average between 25 and 37, so its wall time is not
 comparable with the others. A full-size run of the unit in the same call
-(``PNR_FULL_UNITS`` set to ``bufmgr_full:bnl_bufmgr``) has not finished, so
-the allocator counts at full size have not been laid out. The unit took
+(``PNR_FULL_UNITS`` set to ``bufmgr_full:bnl_bufmgr``) was stopped during
+global routing, which reported 57,120 tracks of overflow on its first
+routes, before it wrote any sign-off figure. The allocator counts at full
+size have therefore not been laid out. The unit took
 three changes to close at 64 KiB. Before its owed masks were pipelined it missed WC setup by
 50.7 ps (total 101.4 ps), from the enqueue FIFO's handles to the release
 flags. The pipelined masks left one path 5.6 ps short (83,853 cells), from
