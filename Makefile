@@ -183,9 +183,11 @@ eq:
 	exit $$status
 
 # The routed units from their resets rather than from power-up, with the first
-# difference written as waves in build/eq_reset/NAME. The differences found so
-# far are at data registers with no reset, so the target fails (Known issues).
-EQ_RESET_UNITS ?= ingress:bnl_ingress editor:bnl_editor
+# difference written as waves in build/eq_reset/NAME. Each unit's registers
+# without reset must all be on syn/unreset_registers.txt first, so a unit that
+# has not been traced fails on its own line. Its data outputs are compared
+# only with their valid, as syn/eq_reset_outputs.txt lists them.
+EQ_RESET_UNITS ?= $(EQ_UNITS)
 EQ_RESET_WALL_SECONDS ?= 900
 eq-reset:
 	rm -f build/eq_reset/summary.txt
