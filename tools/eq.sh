@@ -11,6 +11,8 @@ threads=${EQ_THREADS:-2}
 reset_cycles=${EQ_RESET_CYCLES:-0}
 mode=${EQ_MODE:-replace}
 build=${EQ_BUILD:-pnr}
+unreset_list=${EQ_UNRESET_LIST:-syn/unreset_registers.txt}
+output_list=${EQ_OUTPUT_LIST:-syn/eq_reset_outputs.txt}
 libs=$FLOW_HOME/platforms/asap7/lib/NLDM
 cells="$libs/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz $libs/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
   $libs/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz $libs/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
@@ -38,19 +40,6 @@ for unit in "$@"; do
   netlist=$pnr/$name/results/asap7/$name/base/6_final.v
   rm -rf "$work"
   mkdir -p "$work/in"
-
-  if [ ! -f "$netlist" ]; then
-    echo "$unit FAIL no routed netlist $netlist" | tee -a "$summary"
-    status=1
-    continue
-  fi
-
-  # Routed netlist without physical-only cells
-  # One pattern over the whole file took minutes on the decision pipeline, so this
-  # goes line by line.
-  awk '/^[ \t]*(TAPCELL|FILLER|DECAP)[A-Za-z0-9_]*[ \t]/ { skip = 1 }
-    !skip { print }
-    skip && /\);/ { skip = 0 }' "$netlist" > "$work/in/net.v"
 
   # RTL reference at the place-and-route sizes, the RAM macros as boxes
   parameter_args=()
@@ -82,13 +71,82 @@ for unit in "$@"; do
   reset_map=""
   for reset in "${resets[@]}"; do reset_map="$reset_map${reset_map:+, }$reset: 1"; done
 
+  # Registers without reset, each on the list of data registers
+  if [ "$mode" = reset ]; then
+    mkdir -p "$work/list/in"
+    cp "$work/in/ref.v" "$work/in/ref.v.boxes" "$work/list/in/"
+    {
+      echo "input_paths:"
+      echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+      echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+      echo "verilog_design1_top: '$rtl_module'"
+      echo "verilog_design2_top: '$rtl_module'"
+      echo "liberty_files: $(quoted_list $macros)"
+      echo "mode: reset"
+      echo "reset: {$reset_map}"
+      echo "reset_cycles: $reset_cycles"
+      echo "golden_x: free"
+      echo "coarse_cells: true"
+      echo "clock: $(quoted_list "${clocks[@]}")"
+    } > "$work/list/job.yaml"
+    if ! (cd "$work/list" && eqcheck resets --config job.yaml --design 1 > resets.txt 2> resets.log); then
+      echo "$unit FAIL registers without reset not listed by the tool, see $work/list/resets.log" |
+        tee -a "$summary"
+      status=1
+      continue
+    fi
+    python3 tools/eq_unreset.py "$work/in/ref.v" "$work/list/resets.txt" "$unreset_list" "$rtl_module" \
+      "$work/registers.txt" > "$work/unreset.txt"
+    list_status=$?
+    if [ $list_status -ne 0 ]; then
+      echo "$unit FAIL registers without reset: $(head -c 400 "$work/unreset.txt" | paste -sd ';')" |
+        tee -a "$summary"
+      status=1
+      continue
+    fi
+  fi
+
+  if [ ! -f "$netlist" ]; then
+    echo "$unit FAIL no routed netlist $netlist" | tee -a "$summary"
+    status=1
+    continue
+  fi
+
+  # Routed netlist without physical-only cells
+  # One pattern over the whole file took minutes on the decision pipeline, so this
+  # goes line by line.
+  awk '/^[ \t]*(TAPCELL|FILLER|DECAP)[A-Za-z0-9_]*[ \t]/ { skip = 1 }
+    !skip { print }
+    skip && /\);/ { skip = 0 }' "$netlist" > "$work/in/net.v"
+
+  # From reset, each side is wrapped in a view whose data outputs read as zero
+  # while their valid is low, as the interface leaves them open then.
+  golden_files="'in/ref.v', 'in/ref.v.boxes'"
+  candidate_files="'in/net.v', 'in/ref.v.boxes'"
+  golden_top=$rtl_module
+  candidate_top=$module
+  if [ "$mode" = reset ]; then
+    if ! python3 tools/eq_view.py "$work/in/ref.v" "$rtl_module" "$rtl_module" "$output_list" \
+      "$work/in/view_ref.v" > "$work/view.txt" ||
+      ! python3 tools/eq_view.py "$work/in/ref.v" "$rtl_module" "$module" "$output_list" \
+      "$work/in/view_net.v" >> "$work/view.txt"; then
+      echo "$unit FAIL view of the outputs not written: $(paste -sd ';' "$work/view.txt")" | tee -a "$summary"
+      status=1
+      continue
+    fi
+    golden_files="'in/ref.v', 'in/view_ref.v', 'in/ref.v.boxes'"
+    candidate_files="'in/net.v', 'in/view_net.v', 'in/ref.v.boxes'"
+    golden_top=${rtl_module}_view
+    candidate_top=${rtl_module}_view
+  fi
+
   # Job
   {
     echo "input_paths:"
-    echo "  - ['in/ref.v', 'in/ref.v.boxes']"
-    echo "  - ['in/net.v', 'in/ref.v.boxes']"
-    echo "verilog_design1_top: '$rtl_module'"
-    echo "verilog_design2_top: '$module'"
+    echo "  - [$golden_files]"
+    echo "  - [$candidate_files]"
+    echo "verilog_design1_top: '$golden_top'"
+    echo "verilog_design2_top: '$candidate_top'"
     echo "liberty_files: $(quoted_list $cells $macros)"
     # Mode replace: every power-up of the netlist must act as some power-up of the RTL,
     # and resets are free inputs like any other. Mode reset starts both from the resets,
@@ -100,7 +158,12 @@ for unit in "$@"; do
       echo "reset_cycles: $reset_cycles"
       echo "settle_on: each_clock"
     fi
-    [ "$mode" = reset ] && echo "trace_vcd: difference.vcd"
+    # Registers that no reset sets may take any value the netlist shows, as the
+    # list above holds only data registers, read under a valid that is reset.
+    if [ "$mode" = reset ]; then
+      echo "unset_registers: chosen_after_reset"
+      echo "trace_vcd: difference.vcd"
+    fi
     echo "golden_x: free"
     echo "coarse_cells: true"
     echo "clock: $(quoted_list "${clocks[@]}")"
@@ -126,6 +189,7 @@ for unit in "$@"; do
     [ $exit_code -eq 124 ] && verdict="time-out after $seconds s"
   fi
   stamp="netlist $(sha256sum < "$work/in/net.v" | cut -c1-12) of $(date -u -r "$netlist" +%H:%M)"
+  [ "$mode" = reset ] && stamp="$stamp, $(sed -n 's/.*; \([0-9]* registers with unset bits\).*/\1 listed/p' "$work/unreset.txt"), $(head -1 "$work/view.txt")"
   echo "$unit $result mode $mode exit $exit_code ${seconds} s, $stamp: ${verdict:-no verdict line}" | tee -a "$summary"
 done
 exit $status
