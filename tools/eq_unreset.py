@@ -74,10 +74,6 @@ def main():
     if summary is None or unread:
         print(f'cannot read the reset listing: {unread[:3] or "no summary line"}')
         return 2
-    if not entries:
-        print(f'untraced: {module} has no entry in {list_path}')
-        return 1
-
     used = collections.Counter()
     unlisted = []
     with open(out_path, 'w') as out:
@@ -95,6 +91,9 @@ def main():
                     unlisted.append(name)
             out.write(f"{name} set {count['set']} unset {count['unset']} shown {count['shown']} {label}\n")
 
+    if unlisted and not entries:
+        print(f'untraced: {module} has no entry in {list_path}, and {len(unlisted)} registers without reset')
+        return 1
     stale = [entry[0] for entry in entries if not used[entry[0]]]
     registers = sum(1 for name in counts if counts[name]['unset'] + counts[name]['shown'])
     print(f'{summary}; {registers} registers with unset bits, {len(entries)} entries')
