@@ -6,3 +6,4 @@
 -f rtl/editor/editor_checkers.f
 -f rtl/sup/sup_checkers.f
 -f rtl/mgmt/mgmt_checkers.f
+-f rtl/top/top_checkers.f
