@@ -228,6 +228,13 @@ and a transfer offered in the second cycle after the pin falls is handled by
 the rules below like any other. Cycle counts after a core-domain reset in
 this document start from the registered reset.
 
+Every register of the control state (valids, states, counters, pointers and
+configuration) is reset. Registers that only carry data, such as a word on
+its way through a pipeline or FIFO and the header fields of a frame, have no
+reset. They are loaded with the valid of their stage and read only with it,
+so after a reset a data output can show any value until its valid is first
+asserted.
+
 Core reset (``rst_core``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -734,6 +734,90 @@ more than two of its frames arrive in that wait. The four frames past the
 queues, the 96-port-cycle admission bound and the largest average gap of a
 busy port are stated under Admission in the interface note.
 
+Admission bounds in the RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``bnl_top_checker``, bound to ``bnl_top``, checks two of the admission bounds
+of each XGMII port in every top-level test.
+
+- ``a_admission_latency``: every admission query comes at most 96 port
+  cycles after the frame's last word at the receive pins. Frames are matched
+  in order from the pins through the line writer, where dropped frames leave,
+  to the query. The match is given up for the rest of a run at a core reset,
+  a port that is not usable, a frame that the MAC reports in error or that
+  finds no buffer, or a frame whose length at the line writer differs from
+  its length at the pins, so tests of those cases time fewer frames.
+- ``a_frames_past_queues``: at most four frames of a port are taken by its
+  reader and not yet sent whole, counted from the reader's handshake to the
+  terminate character at the transmit pins. The count starts again while the
+  port is not usable. The assertion is armed only by
+  ``+frames_past_queues_note``, in ``top_oversubscribed_past_queues``, which
+  fails (Known issues). Every run prints the largest count of each port.
+
+The count of frames past the queues worked out from the RTL's depths, for
+frames of at least 60 stored bytes, is eight:
+
+- The reader holds one prefetched frame and up to two loaded frames whose
+  last word the editor has not taken, as its output FIFO of two 32-byte
+  lines keeps the last line of one frame while the next is read.
+- After the reader a port has about 38 words of storage: 13 in its editor
+  context (input FIFO 2, setup stages 4, sequence step 2, correction step 3,
+  output FIFO 2), 17 in the transmit crossing FIFO with its output register,
+  and 8 in the MAC's prefetch and pipeline. Frames leave the editor as at
+  least 8 words (60 bytes) or 9 on a LAN (66 bytes with the trailer), so the
+  last words of at most five frames fit in it.
+
+Host frames shorter than 33 bytes fill a single line in the reader and fewer
+words before the editor pads them, so more of them fit. The largest counts
+seen are below, from the runs of ``python3 tools/run_tests.py`` named in
+the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Test
+     - Frames past the queues (LAN A, LAN B, interlink)
+     - Admissions timed per port
+     - Latest admission (port cycles)
+   * - ``top_lan_to_interlink``
+     - 0, 0, 6
+     - 220, 220, 0
+     - 16
+   * - ``top_line_rate``
+     - 7, 7, 3
+     - 1,000 each
+     - 20
+   * - ``top_oversubscribed``
+     - 7, 7, 0
+     - 0, 0, 3,000
+     - 15
+   * - ``top_oversubscribed_past_queues`` (fails)
+     - 7, 7, 0
+     - 0, 0, 3,000
+     - 15
+   * - ``top_worst_rate``
+     - 7, 7, 3
+     - 15,000 each
+     - 20
+   * - ``top_worst_rate_shared``
+     - 7, 7, 3
+     - 15,000 each
+     - 20
+   * - ``top_worst_rate_short_host``
+     - 10, 10, 4
+     - 15,000 each
+     - 20
+
+No admission came later than 20 port cycles after its frame's last word,
+against the bound of 96. In ``top_oversubscribed`` frames arrive only on the
+interlink and the host, so the LANs time no admission. The largest counts of frames past the queues
+exceed four in every test that loads a port, which is the finding of DR-53.
+With seven frames the lower end of the refusal range of
+``top_oversubscribed`` would be 493 rather than 496, and the test's 505
+refusals lie inside both. The third bound, the average gap of a busy port, is
+not asserted in the RTL.
+
 Long runs
 ~~~~~~~~~
 
@@ -1714,39 +1798,8 @@ the claim:
   management units and on both port netlists. It passes on the time-stamp unit
   and reports a difference on the others, and on the drop table it did not
   finish in 15 minutes. The power-up proof passes on the same netlists, and it
-  covers every run that begins with a reset. The differences traced so far
-  are all at data registers that need no reset:
-
-  - Supervision unit: the outputs differ only in the first cycle, before the
-    reset has acted, at bits of a data register with no reset
-    (``u_tx.out_word``) that synthesis replaced by a constant.
-  - Ingress unit (``make eq-reset``): ``wr.parse[100]``, bit 4 of
-    ``corr_offset``, differs in the first cycle after the reset while
-    ``wr.valid`` is low. The parser's ``wr_parse`` has no reset and is loaded
-    only at the end of a frame. Every header is shorter than 24 bytes, so
-    this bit of the header length plus 8 is always 1, and synthesis tied the
-    register bit to 1. The RTL's bit holds any value until the first frame
-    ends. The line writers read ``wr.parse`` only on a valid last word.
-  - Editor unit (``make eq-reset``): ``host_tx.word[11]``, bit 8 of
-    ``ref_cycle``, differs in the first cycle after the reset. The host
-    context's time inputs are tied to zero, so synthesis removed every
-    register bit that carries ``ref_cycle`` for the host (the four setup
-    stages, the stamp stage and the output FIFO's entries). In the RTL these
-    are data registers with no reset, loaded in step with the word they
-    belong to, so they hold any value until the first word passes. The
-    waves that the proof writes end before the differing cycle, so which of
-    these registers reaches the output there was not seen.
-
-  ``make eq-reset`` ran on the routed ingress netlist of the RTL before the
-  host hold (``5110da2ccae4``) and on the editor netlist listed below
-  (``bb650a42b917``), and ended not equivalent
-  (exit 1) after 392 s and 265 s, at the differences above.
-  The proof stops at its first difference, so a later difference in the
-  ingress and editor units is not ruled out by these traces. A further run
-  that took the data outputs off both designs and compared only the valid,
-  ready, event and interrupt outputs from reset ended with no answer after
-  900 s on both units. The differences of the management and port units
-  were not traced.
+  covers every run that begins with a reset. See `Proof from reset`_ for the
+  ingress and editor units.
 
 To show that the check can fail, a copy of the routed ``tsu`` netlist with one
 AND2 cell (``_2333_``) changed to an OR2 was run through the same script. It
@@ -1883,6 +1936,74 @@ repository.
 Only a finished proof counts as a pass. A missing netlist, a refused job, a
 run over ``EQ_WALL_SECONDS`` (2400 s by default) or an undecided proof fails
 the target.
+
+Proof from reset
+~~~~~~~~~~~~~~~~
+
+From a reset, the RTL and the netlist can differ only at registers that the
+reset does not set, because every other register is equal in both once the
+power-up proof holds. ``make eq-reset`` therefore checks each unit in two
+steps.
+
+- Every register of the unit's reference that a reset leaves unset, as the
+  equivalence tool lists it, must match an entry of
+  ``syn/unreset_registers.txt``, and every entry must match such a register.
+  An entry names a register (``*`` matches any part of a name) and its kind
+  (table below). A unit with no entries fails as untraced, so does a new
+  register without reset, and so does an entry that no longer matches.
+- Both designs are then proved from two cycles of reset, each wrapped in a
+  view whose data outputs read as zero while their valid is low, as listed
+  in ``syn/eq_reset_outputs.txt``. The valid, ready, event and interrupt
+  outputs are compared in every cycle. The proof may pick the values of the
+  unset registers after the reset, which the pass line names.
+
+Every unit gets one line in ``build/eq_reset/summary.txt``. Only the ingress
+and editor units have entries so far, and the time-stamp unit needs none, as
+its reset sets every register. ``EQ_RESET_UNITS`` names every unit of
+``make eq``, so the other units fail at the first step until they are
+traced (supervision, ports, management, tables, buffer manager, forwarding
+and decision pipeline, each run through the first step here).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Kind
+     - Registers
+     - Why no reset is needed
+   * - ``stage``
+     - Ingress arbiter grant and check stages, parser check stage, time
+       pipeline fields, ``now_granted``. Editor setup stages, correction
+       step's held words and sums.
+     - Loaded with the valid of their stage or state, which is reset, and
+       read only while it is set. ``now_granted`` is loaded every cycle.
+   * - ``context``
+     - Parser contexts of each source (``ctx_header``, ``ctx_tail``,
+       ``ctx_dest``, ``ctx_time``). Sequence step's ``plan``, correction
+       step's ``frame_offset`` and ``residence``.
+     - Written by the first word of a frame, or by the time pipeline for that
+       frame, before a later word of the frame reads them. The word index of
+       each source is reset, so the first word after a reset starts a frame.
+   * - ``word``
+     - Line writer outputs (``wr_*``) and supervision fields (``sup_*``).
+       Editor words of the sequence and correction steps.
+     - Output words read only with their valid (and ``wr.last`` for the
+       fields of a frame's end).
+   * - ``fifo``
+     - Editor input and output FIFO entries.
+     - Read only while the FIFO's count, which is reset, covers them.
+
+The ingress reference has 56 registers with unset bits (2,191 bits, of which
+567 can reach an output within 32 cycles) and the editor 148 (9,096 bits, of
+which 408 can). All of them are data registers of the kinds above, and none
+is a control register, so no review row follows from them. The first step
+passes on both units (``make eq-reset``, ``registers.txt`` of each unit).
+
+The proof itself gives no pass yet. Without the view, the ingress unit still
+differs at ``wr.parse[100]`` while ``wr.valid`` is low (routed netlist
+``6f7799e89523``, 59 s), the data register described above. With the view,
+the ingress proof ended with no answer after 849 s on one solver thread. The
+editor's proof with the view was not run to its end.
 
 Run time of CI
 --------------
@@ -2022,6 +2143,13 @@ Discard rules and throughput
   frames by the same rule and predicts the three second deliveries, and the
   test fails on the check, made in every top-level test, that the rules never
   number the two copies of a frame apart.
+- ``top_oversubscribed_past_queues`` fails. It is ``top_oversubscribed``
+  with the assertion on the interface note's bound of four frames past a
+  port's queues, and seven frames of each LAN are taken by its reader and
+  not yet sent whole (`Admission bounds in the RTL`_). The reader, editor and
+  egress FIFOs hold more than four short frames, so the note's figure does
+  not hold for them. The refusal range of ``top_oversubscribed`` rests on
+  that figure, and its lower end would be three lower with seven frames.
 - The restart rule of the node stage takes a frame ahead of the highest
   that lies less than 16,384 behind the other LAN's kept frame for the first
   frame after a restart. That it never fires without a restart rests on the
@@ -2247,12 +2375,12 @@ Implementation
   ideal clocks and wires by fan-out alone the worst paths miss, by 133 ps
   on the full-size build at the forwarding port 2 queue counters, so a
   layout of the whole block may still miss 1,739 ps.
-- The routed equivalence proofs start from power-up. A proof from the
-  units' resets reports differences on most units, so ``make eq-reset``
-  fails. The first difference of the supervision, ingress and editor units
-  is at a data register with no reset that synthesis tied to a constant or
-  removed, which needs no reset. Later differences in those units, and the
-  differences of the management and port units, have not been traced.
+- The routed equivalence proofs start from power-up, and ``make eq-reset``
+  fails. Every register without reset of the ingress and editor units is a
+  data register (`Proof from reset`_), but their proofs from reset have
+  given no pass: the ingress proof ended with no answer after 849 s, and
+  the editor's was not run to its end. The time-stamp unit has no register
+  without reset. The other units have not been traced and fail as untraced.
 
 Release
 ~~~~~~~
