@@ -2001,9 +2001,13 @@ passes on both units (``make eq-reset``, ``registers.txt`` of each unit).
 
 The proof itself gives no pass yet. Without the view, the ingress unit still
 differs at ``wr.parse[100]`` while ``wr.valid`` is low (routed netlist
-``6f7799e89523``, 59 s), the data register described above. With the view,
-the ingress proof ended with no answer after 849 s on one solver thread. The
-editor's proof with the view was not run to its end.
+``6f7799e89523``, 59 s), a data register of the list. With the view, the
+ingress proof ended with no answer after 849 s and again after 2,243 s with
+a wall budget of 2,400 s, both on one solver thread, with the search left
+open at bit 62 of the arbiter's ``grant_word``, a register of the list. These
+runs went through the script of ``make eq-reset`` with one solver thread
+instead of two, on a machine shared with other jobs. The editor's proof with the view (routed netlist of this tree)
+was started and stopped early to free the cores, so it has no result.
 
 Run time of CI
 --------------
@@ -2378,7 +2382,7 @@ Implementation
 - The routed equivalence proofs start from power-up, and ``make eq-reset``
   fails. Every register without reset of the ingress and editor units is a
   data register (`Proof from reset`_), but their proofs from reset have
-  given no pass: the ingress proof ended with no answer after 849 s, and
+  given no pass: the ingress proof ended with no answer after 2,243 s, and
   the editor's was not run to its end. The time-stamp unit has no register
   without reset. The other units have not been traced and fail as untraced.
 
