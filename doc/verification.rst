@@ -1959,9 +1959,9 @@ steps.
 
 Every unit gets one line in ``build/eq_reset/summary.txt``. Only the ingress
 and editor units have entries so far, and the time-stamp unit needs none, as
-its reset sets every register. ``EQ_RESET_UNITS`` names every unit of
-``make eq``, so the other units fail at the first step until they are
-traced (supervision, ports, management, tables, buffer manager, forwarding
+its reset sets every register. ``EQ_RESET_UNITS`` names the units of
+``EQ_UNITS`` (the full-size proxy table is not among them), so the other
+units fail at the first step until they are traced (supervision, ports, management, tables, buffer manager, forwarding
 and decision pipeline, each run through the first step here).
 
 .. list-table::
