@@ -142,9 +142,13 @@ module bnl_top_checker
       if (!rst_core && usable[p] && past_queues > past_queues_max) past_queues_max <= past_queues;
     end
 
+    // Reported once as the count passes the bound, not in every cycle above it,
+    // to keep the log of a long run small.
     a_frames_past_queues :
     assert property (@(posedge clk_core) disable iff (rst_core || !usable[p] || !check_note)
-        past_queues <= FramesPastQueues)
+        past_queues > FramesPastQueues |-> $past(
+        past_queues
+    ) > FramesPastQueues)
     else $error("port %0d: %0d frames past its queues", p, past_queues);
 
     c_frames_past_queues_full :
