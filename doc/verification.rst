@@ -2006,8 +2006,9 @@ ingress proof ended with no answer after 849 s and again after 2,243 s with
 a wall budget of 2,400 s, both on one solver thread, with the search left
 open at bit 62 of the arbiter's ``grant_word``, a register of the list. These
 runs went through the script of ``make eq-reset`` with one solver thread
-instead of two, on a machine shared with other jobs. The editor's proof with the view (routed netlist of this tree)
-was started and stopped early to free the cores, so it has no result.
+instead of two, on a machine shared with other jobs. The editor's proof with the view (routed netlist
+``fec26322477e``) ended with no answer after 1,127 s with a wall budget of
+1,200 s on two solver threads.
 
 Run time of CI
 --------------
@@ -2383,7 +2384,7 @@ Implementation
   fails. Every register without reset of the ingress and editor units is a
   data register (`Proof from reset`_), but their proofs from reset have
   given no pass: the ingress proof ended with no answer after 2,243 s, and
-  the editor's was not run to its end. The time-stamp unit has no register
+  the editor's after 1,127 s. The time-stamp unit has no register
   without reset. The other units have not been traced and fail as untraced.
 
 Release
