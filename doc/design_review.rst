@@ -750,9 +750,10 @@ tests were written from the interface note.
        invariants), ``make synth`` (no buffer-manager endpoint among the 20
        worst), ``make pnr`` of the unit at 64 KiB (WC setup met by 18.9 ps)
        and ``make eq`` of that layout
+   * - DR-54
      - While a LAN is oversubscribed, its reader, editor and egress FIFOs
        hold seven frames taken from its queues and not yet sent whole, and
-       nine with 20-byte host frames. The interface note allows four, and
+       ten with 20-byte host frames. The interface note allows four, and
        the refusal range of ``top_oversubscribed`` is derived from four.
      - medium
      - Not yet fixed. The reader can hold back its next frame while four

@@ -812,7 +812,7 @@ the table.
 No admission came later than 20 port cycles after its frame's last word,
 against the bound of 96. In ``top_oversubscribed`` frames arrive only on the
 interlink and the host, so the LANs time no admission. The largest counts of frames past the queues
-exceed four in every test that loads a port, which is the finding of DR-53.
+exceed four in every test that loads a port, which is the finding of DR-54.
 With seven frames the lower end of the refusal range of
 ``top_oversubscribed`` would be 493 rather than 496, and the test's 505
 refusals lie inside both. The third bound, the average gap of a busy port, is
