@@ -21,8 +21,28 @@ module bnl_bufmgr_desc_checker
 );
 
   // LAST DESCRIPTOR WRITTEN PER HANDLE
-  desc_t                committed[NumCells];
+  desc_t                committed  [NumCells];
+  logic  [NumCells-1:0] written;
   logic  [NumCells-1:0] counted;
+  logic                 reset_seen;
+
+  // The unit takes a registered copy of the reset, which holds any value before
+  // the first clock edge, so the checks start once that copy has been seen high.
+  initial reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
+  // A random start leaves words in the RAM that no commit wrote, and a corrected
+  // one of those is written back as read, so only written handles are compared.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      written <= '0;
+    end else if (write_valid) begin
+      written[write_handle] <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (write_valid) committed[write_handle] <= write_desc;
@@ -41,22 +61,22 @@ module bnl_bufmgr_desc_checker
   // A write-back carries the descriptor that the commit last wrote for its handle,
   // so it never brings back an older frame's descriptor over a newer one.
   a_fix_is_current :
-  assert property (@(posedge clk) disable iff (rst)
-      fix_issue |-> fix_desc == committed[fix_handle]);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      fix_issue && written[fix_handle] |-> fix_desc == committed[fix_handle]);
 
   a_fix_after_commit_write :
-  assert property (@(posedge clk) disable iff (rst) fix_issue |-> !write_valid);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) fix_issue |-> !write_valid);
 
   a_fix_room :
-  assert property (@(posedge clk) disable iff (rst) fix_load |-> !fix_full);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) fix_load |-> !fix_full);
 
   a_reads_wait_for_fix :
-  assert property (@(posedge clk) disable iff (rst) fix_valid |-> !grant_valid);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) fix_valid |-> !grant_valid);
 
   // A counted correction stays queued until it is written back, so its handle is
   // not counted again until the commit writes it anew.
   a_corrected_once :
-  assert property (@(posedge clk) disable iff (rst) corrected |-> !counted[resp_handle]);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) corrected |-> !counted[resp_handle]);
 
   // COVER POINTS
   c_fix_written :
