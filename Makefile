@@ -9,14 +9,32 @@ include tools/tools.mk
 .PHONY: ci lint lint-docs test test-long elab model formal formal-ci coverage mutants mutants-ci synth synth-pnr \
   synth-check pnr eq eq-reset gate gate-pnr clean
 
-# Lint and elaboration run side by side, as each of their steps takes one core.
-# The other targets share the cores among their own jobs.
+# Every stage runs, even after an earlier one failed, and make ci fails if any
+# stage did. Lint and elaboration run side by side, as each of their steps
+# takes one core. The proof jobs are single solver processes, so they run
+# beside make coverage, whose C++ build of the top-level model holds one core
+# for most of its time. Their output is printed when coverage has ended.
+CI_FORMAL_PROCESSES ?= $(shell echo $$(( $(JOBS) / 4 > 1 ? $(JOBS) / 4 : 1 )))
+
 ci:
-	$(MAKE) -j$(JOBS) --output-sync=target lint elab
-	$(MAKE) test
-	$(MAKE) coverage
-	$(MAKE) formal
-	$(MAKE) mutants-ci
+	@mkdir -p build/ci; rm -f build/ci/summary.txt; failed=""; \
+	stage() { \
+	  name=$$1; shift; start=$$SECONDS; echo "=== make $$name"; \
+	  if "$$@"; then result=pass; else result=FAIL; failed="$$failed $$name"; fi; \
+	  printf '%-22s %-5s %6d s\n' "$$name" $$result $$((SECONDS - start)) >> build/ci/summary.txt; \
+	  echo "=== make $$name: $$result after $$((SECONDS - start)) s"; \
+	  [ $$result = pass ]; \
+	}; \
+	stage "lint elab" $(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target lint elab; \
+	stage test $(MAKE) --no-print-directory test; \
+	( failed=""; stage formal $(MAKE) --no-print-directory formal \
+	  FORMAL_PROCESSES=$(CI_FORMAL_PROCESSES) ) > build/ci/formal.log 2>&1 & formal_pid=$$!; \
+	stage coverage $(MAKE) --no-print-directory coverage; \
+	wait $$formal_pid || failed="$$failed formal"; \
+	cat build/ci/formal.log; \
+	stage mutants-ci $(MAKE) --no-print-directory mutants-ci; \
+	echo "=== make ci"; cat build/ci/summary.txt; \
+	if [ -n "$$failed" ]; then echo "failed:$$failed"; exit 1; fi
 
 # LINT
 # The documents are parsed with warnings as errors, so a table that does not
