@@ -8,17 +8,16 @@ the wall-clock limit, is reported as such and never counted as a kill.
 import argparse
 import concurrent.futures
 import difflib
-import json
 import os
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
 COPY_ITEMS = ["rtl", "dv", "tools", "Makefile"]
-DURATIONS = os.path.join(ROOT, "build", "test", "durations.json")
 
 
 def read_rows():
@@ -53,8 +52,9 @@ def known_failures():
 
 
 def test_names(column):
-    """The tests column names units (their whole tests.list, less its known
-    failures, which cannot kill) and single tests."""
+    """The tests column names single tests and units (their whole tests.list,
+    less its known failures, which cannot kill), in the order they run. The
+    cheapest test that kills the row comes first."""
     names = []
     failing = known_failures()
     for item in column.split(","):
@@ -68,17 +68,6 @@ def test_names(column):
         elif item not in names:
             names.append(item)
     return names
-
-
-def cheapest_first(names):
-    """Shortest run of make test first, so that a mutant is usually stopped by a
-    short test. Without those times, unit tests go ahead of top-level ones."""
-    durations = {}
-    if os.path.exists(DURATIONS):
-        with open(DURATIONS) as handle:
-            durations = json.load(handle)
-    return sorted(names, key=lambda name: (durations.get(name, 600.0 if name.startswith("top")
-                                                          else 60.0), names.index(name)))
 
 
 def drawn_lines(row):
@@ -117,7 +106,21 @@ def locate(row, lines):
     return nearest
 
 
-def run_mutant(row, build_root, timeout):
+def timed_run(command, folder):
+    """Output, exit status, wall seconds and CPU seconds of a command, the CPU time
+    including every process it waited for."""
+    started = time.time()
+    process = subprocess.Popen(command, cwd=folder, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, errors="replace")
+    output = process.stdout.read()
+    process.stdout.close()
+    _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return (output, process.returncode, time.time() - started,
+            usage.ru_utime + usage.ru_stime)
+
+
+def run_mutant(row, build_root, timeout, times):
     copy = os.path.join(build_root, row["id"])
     shutil.rmtree(copy, ignore_errors=True)
     os.makedirs(copy)
@@ -142,10 +145,12 @@ def run_mutant(row, build_root, timeout):
     command = [sys.executable, "tools/run_tests.py", "--jobs", "1", "--timeout", str(timeout),
                "--build", os.path.join(copy, "build", "test"), "--elab-first",
                "--stop-on-fail"]
-    command += cheapest_first(test_names(row["tests"]))
-    result = subprocess.run(command, cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                            text=True, errors="replace")
-    output = result.stdout
+    command += test_names(row["tests"])
+    output, status, seconds, cpu = timed_run(command, copy)
+    times[row["id"]] = (seconds, cpu)
+    summary = [line for line in output.splitlines() if line.endswith(" failed")]
+    if status not in (0, 1) or not summary:
+        return row["id"], "RUNNER ERROR", output
     if "BUILD ERROR" in output:
         return row["id"], "BUILD ERROR", output
     if "TIMEOUT " in output and "FAIL " not in output:
@@ -156,11 +161,12 @@ def run_mutant(row, build_root, timeout):
 
     # A survivor with a miter job in equiv/ is proved equivalent or stays a survivor.
     if os.path.exists(os.path.join(ROOT, "dv", "mutants", "equiv", row["id"] + ".sby")):
-        proof = subprocess.run([sys.executable, os.path.join(ROOT, "dv", "mutants", "prove.py"),
-                                row["id"]], cwd=ROOT, stdout=subprocess.PIPE,
-                               stderr=subprocess.STDOUT, text=True, errors="replace")
-        output += proof.stdout
-        if proof.returncode == 0:
+        proof_command = [sys.executable, os.path.join(ROOT, "dv", "mutants", "prove.py"),
+                         row["id"]]
+        proof_output, proof_status, proof_seconds, proof_cpu = timed_run(proof_command, ROOT)
+        output += proof_output
+        times[row["id"]] = (seconds + proof_seconds, cpu + proof_cpu)
+        if proof_status == 0:
             return row["id"], "PROVED EQUIVALENT", output
         return row["id"], "SURVIVED, equivalence not proved", output
     return row["id"], "SURVIVED", output
@@ -197,13 +203,16 @@ def main():
                      "which would count as kills")
 
     outcomes = {}
+    times = {}
+    started = time.time()
     with concurrent.futures.ThreadPoolExecutor(arguments.jobs) as pool:
-        futures = [pool.submit(run_mutant, row, arguments.build, arguments.timeout)
+        futures = [pool.submit(run_mutant, row, arguments.build, arguments.timeout, times)
                    for row in rows]
         for future in concurrent.futures.as_completed(futures):
             mutant, state, output = future.result()
             outcomes[mutant] = state
-            print(f"{mutant}  {state}", flush=True)
+            seconds, cpu = times.get(mutant, (0.0, 0.0))
+            print(f"{mutant}  {seconds:6.0f} s  {cpu:6.0f} CPU s  {state}", flush=True)
             with open(os.path.join(arguments.build, mutant + ".log"), "w") as handle:
                 handle.write(output)
 
@@ -218,6 +227,8 @@ def main():
             print(f"{mutant} survived, waived: {waived[mutant]}")
     print(f"{killed} killed, {proved} proved equivalent, {len(survivors)} survived, "
           f"{len(broken)} not run to a verdict")
+    print(f"{time.time() - started:.0f} s of wall time with {arguments.jobs} jobs, "
+          f"{sum(cpu for _, cpu in times.values()):.0f} CPU s in the rows")
     sys.exit(1 if survivors or broken else 0)
 
 
