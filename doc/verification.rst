@@ -1480,6 +1480,16 @@ The table holds 36 rows, M01 to M38 without M07 and M24. Both left it because
 the line they changed is gone from the RTL. ``make mutants-ci`` runs every row,
 as ``MUTANTS_OUT_OF_CI`` is empty.
 
+A row runs its tests in the order of its ``tests`` column and stops at the
+first one that fails. The first test is the cheapest that killed the row on
+its mutated copy, and the rest of the column follows, so a row that its first
+test stops catching still meets every test it met before. Where a row was
+caught only by a long top-level test, we ran shorter existing tests on its
+copy, and three of them kill it: ``top_port_disable_host`` kills M23 by its
+cycle watchdog at 1,000,000 core cycles (the write response never comes),
+where ``top_reset_bus`` reached the same watchdog only at 4,000,000, and
+``top_small_trailered`` kills M19 and M33.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
@@ -1502,6 +1512,13 @@ as ``MUTANTS_OUT_OF_CI`` is empty.
        ``top_max_vlan``, ``top_small_trailered``, ``top_lan_length``,
        ``top_host`` and ``top_ptp_residence``, each through
        ``a_port_order`` of the ingress arbiter's checker
+   * - ``make mutants-ci JOBS=2`` on a clean clone, before the columns
+       were reordered, on six cores shared with other jobs
+     - 33 killed, M35 proved equivalent, M20 and M27 waived, in 61 min of
+       wall time and 3,051 CPU s
+   * - ``dv/mutants/run.py --jobs 2 --rows`` with the 24 reordered rows
+     - each of the 24 killed by its first test, in 9.3 min of wall time and
+       494 CPU s, against 2,259 CPU s for the same rows in the run above
 
 Synthesis, netlist simulation and layout
 ----------------------------------------
@@ -1938,13 +1955,20 @@ The changes that cut the run are these:
   run start first.
 - ``make coverage`` builds the default top level only. The min and max
   builds run in ``make test``.
-- ``make mutants-ci`` runs the tests of a row from the shortest in
-  ``make test`` up and stops at the first failure.
+- ``make mutants-ci`` runs the tests of a row in the order of its column,
+  the cheapest test that kills it first, and stops at the first failure.
 - ``make lint`` and ``make elab`` run side by side.
 - ``top_skew_full`` and the three link-failure runs are shorter, where their
   length measured no figure of the specification (Test plan). The runs
   whose length is such a figure keep it, and ``tests.list`` gives the reason
   beside each of these lines.
+- ``make formal`` runs beside ``make coverage``, one solver process at a
+  time on two cores (``CI_FORMAL_PROCESSES``, a quarter of ``JOBS``, at
+  least one), where the coverage build of the top-level model holds one
+  core.
+- Every stage of ``make ci`` runs, even after an earlier one failed, and
+  the run ends with a table of the stages' results and wall times and fails
+  if any stage did.
 
 We timed the old and new lengths with the runner of ``make test`` on two
 jobs (``taskset -c 2-7``) of a machine shared with other jobs, at a load
@@ -1990,6 +2014,41 @@ runs timed both ways take 358 CPU seconds less, and the audit run, about as
 long as ``top_lan_b_fail_live``, about 100 more. On two free cores the 39.3
 minutes above would then fall to about 36 minutes (the summed 4,729 s less
 the CPU seconds saved, over two). This is an estimate, not a measurement.
+
+The planted faults were measured alone under ``taskset -c 2-7`` with
+``JOBS=2`` on a machine shared with other jobs (load average 16 to 20 on
+eight cores), so the wall times are long and the CPU times are the figures to
+compare. The two-core estimate is the CPU time halved.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Stage
+     - Before
+     - After
+   * - ``make mutants-ci``
+     - 3,051 CPU s, 61 min of wall time. Two-core estimate 25 min.
+     - About 1,290 CPU s: 494 measured on the 24 reordered rows, 622 for the
+       other 12 rows and about 170 for the M35 proof and the runner, both
+       from the run before. Two-core estimate 11 min.
+   * - ``make formal``
+     - Four jobs one after another, 967 s in all on eight shared cores
+     - Beside ``make coverage``, so it adds no wall time while it ends
+       before coverage does. Not measured on two cores.
+
+Most of the time went to top-level tests that pass before the one that
+kills. M37 ran the 37 tests of ``dv/tables`` and five top-level tests
+(366 CPU s) before ``top_regs_access``, which now runs first (18 CPU s).
+Each row that runs a top-level test also builds the top-level model in its
+copy, once for all its tests of that testbench. That build was not timed
+apart in this run. A simulator cache shared by the copies would not save it,
+because the cache is keyed by the command line and every copy's model
+differs. The MAC testbench run from a clean copy and from M02's copy with one
+shared cache kept a single entry, and M02 was still killed, so each copy
+rebuilt it. A shared cache was not tried on the top-level model. The three rows that no
+test kills run their whole column by design: M35 (314 CPU s and its proof),
+M20 (114 CPU s) and M27 (105 CPU s).
 
 The critical path is now the coverage build of the top-level testbench.
 Verilator turns the testbench's initial block, with every test task inlined,
