@@ -2035,7 +2035,10 @@ compare. The two-core estimate is the CPU time halved.
    * - ``make formal``
      - Four jobs one after another, 967 s in all on eight shared cores
      - Beside ``make coverage``, so it adds no wall time while it ends
-       before coverage does. Not measured on two cores.
+       before coverage does. ``make formal FORMAL_PROCESSES=1`` alone
+       passed every job in 670 s of wall time and 611 CPU s (audit 86 s,
+       cells 241 s, ingress 18 s, table 324 s). Not measured beside
+       coverage on two cores.
 
 Most of the time went to top-level tests that pass before the one that
 kills. M37 ran the 37 tests of ``dv/tables`` and five top-level tests
