@@ -53,11 +53,28 @@ module bnl_axil_master #(
     rready  = 1'b0;
   end
 
-  task automatic random_wait();
-    int cycles;
-    cycles = zero_delay ? 0 : $urandom_range(max_delay, 0);
-    repeat (cycles) @(posedge clk);
-  endtask
+  // Each access runs in a server process below, and a task call only hands it
+  // the request and waits. Verilator inlines a task body at every call site of
+  // the testbench, and the handshake loops made that code very large.
+  logic [AddrW-1:0] write_address;
+  logic [DataW-1:0] write_data;
+  logic [DataW/8-1:0] write_strobes;
+  logic [1:0] write_resp;
+  int write_delays[3];  // address, data and response, drawn by the caller
+  bit write_requested = 0;
+  logic [AddrW-1:0] read_address;
+  logic [DataW-1:0] read_data;
+  logic [1:0] read_resp;
+  int read_delays[2];  // address and data
+  bit read_requested = 0;
+
+  // The delays are drawn in the caller's process, as before the servers, from
+  // a class function that Verilator does not copy into every call site.
+  class delay_source;
+    static function int draw(int max_delay, bit zero_delay);
+      return zero_delay ? 0 : $urandom_range(max_delay, 0);
+    endfunction
+  endclass
 
   task automatic write(input logic [AddrW-1:0] addr, input logic [DataW-1:0] data,
                        output logic [1:0] resp);
@@ -68,31 +85,13 @@ module bnl_axil_master #(
                               input logic [DataW/8-1:0] strobe, output logic [1:0] resp);
     wait (!write_busy);
     write_busy = 1;
-    while (rst) @(posedge clk);
-    fork
-      begin
-        random_wait();
-        awaddr  <= addr;
-        awvalid <= 1'b1;
-        do @(posedge clk); while (!awready && !rst);
-        aw_time = $realtime;
-        awvalid <= 1'b0;
-      end
-      begin
-        random_wait();
-        wdata  <= data;
-        wstrb  <= strobe;
-        wvalid <= 1'b1;
-        do @(posedge clk); while (!wready && !rst);
-        w_time = $realtime;
-        wvalid <= 1'b0;
-      end
-    join
-    random_wait();
-    bready <= 1'b1;
-    do @(posedge clk); while (!bvalid && !rst);
-    resp = rst ? 2'b11 : bresp;
-    bready <= 1'b0;
+    write_address = addr;
+    write_data = data;
+    write_strobes = strobe;
+    foreach (write_delays[i]) write_delays[i] = delay_source::draw(max_delay, zero_delay);
+    write_requested = 1;
+    wait (!write_requested);
+    resp = write_resp;
     write_busy = 0;
   endtask
 
@@ -100,21 +99,68 @@ module bnl_axil_master #(
                       output logic [1:0] resp);
     wait (!read_busy);
     read_busy = 1;
-    while (rst) @(posedge clk);
-    random_wait();
-    araddr  <= addr;
-    arvalid <= 1'b1;
-    do @(posedge clk); while (!arready && !rst);
-    ar_time = $realtime;
-    arvalid <= 1'b0;
-    random_wait();
-    rready <= 1'b1;
-    do @(posedge clk); while (!rvalid && !rst);
-    data = rdata;
-    resp = rst ? 2'b11 : rresp;
-    rready <= 1'b0;
+    read_address = addr;
+    foreach (read_delays[i]) read_delays[i] = delay_source::draw(max_delay, zero_delay);
+    read_requested = 1;
+    wait (!read_requested);
+    data = read_data;
+    resp = read_resp;
     read_busy = 0;
   endtask
+
+  // WRITE SERVER
+  initial begin
+    forever begin
+      wait (write_requested);
+      while (rst) @(posedge clk);
+      fork
+        begin
+          repeat (write_delays[0]) @(posedge clk);
+          awaddr  <= write_address;
+          awvalid <= 1'b1;
+          do @(posedge clk); while (!awready && !rst);
+          aw_time = $realtime;
+          awvalid <= 1'b0;
+        end
+        begin
+          repeat (write_delays[1]) @(posedge clk);
+          wdata  <= write_data;
+          wstrb  <= write_strobes;
+          wvalid <= 1'b1;
+          do @(posedge clk); while (!wready && !rst);
+          w_time = $realtime;
+          wvalid <= 1'b0;
+        end
+      join
+      repeat (write_delays[2]) @(posedge clk);
+      bready <= 1'b1;
+      do @(posedge clk); while (!bvalid && !rst);
+      write_resp = rst ? 2'b11 : bresp;
+      bready <= 1'b0;
+      write_requested = 0;
+    end
+  end
+
+  // READ SERVER
+  initial begin
+    forever begin
+      wait (read_requested);
+      while (rst) @(posedge clk);
+      repeat (read_delays[0]) @(posedge clk);
+      araddr  <= read_address;
+      arvalid <= 1'b1;
+      do @(posedge clk); while (!arready && !rst);
+      ar_time = $realtime;
+      arvalid <= 1'b0;
+      repeat (read_delays[1]) @(posedge clk);
+      rready <= 1'b1;
+      do @(posedge clk); while (!rvalid && !rst);
+      read_data = rdata;
+      read_resp = rst ? 2'b11 : rresp;
+      rready <= 1'b0;
+      read_requested = 0;
+    end
+  end
 
   // HANDSHAKE RULES
   // A response must never arrive without its request. Sampling on the

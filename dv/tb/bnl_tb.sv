@@ -452,14 +452,32 @@ module bnl_tb;
     return 48'h02_00_00_00_20_00 + 48'(node);
   endfunction
 
-  // A stored frame without trailer. IPv4 and UDP headers are used where
-  // the frame has room for them.
+  // Frames are built in static class functions, which Verilator keeps as
+  // functions of their own. A module function is copied into every caller
+  // of the test sequence, which made that code very large.
+  class frame_builder;
+    // IPv4 and UDP headers are used where the frame has room for them
+    static function byte_q_t stored(mac_t src, int stored_len, int tags, logic [2:0] pcp,
+                                    mac_t dst, logic [31:0] tag);
+      logic [15:0] ethertype;
+      ethertype = stored_len >= EthHeader + VlanTag * tags + 32 ? 16'h0800 : 16'h88B5;
+      return build_frame(dst, src, tags, 12'd100, pcp, ethertype, stored_len, tag);
+    endfunction
+
+    static function byte_q_t on_lan(byte_q_t stored, logic [15:0] seq, logic [3:0] lan_id);
+      return with_fcs(add_trailer(stored, seq, lan_id));
+    endfunction
+
+    static function byte_q_t on_wire(byte_q_t stored);
+      return with_fcs(stored);
+    endfunction
+  endclass
+
+  // A stored frame without trailer
   function automatic byte_q_t new_frame(mac_t src, int stored_len, int tags = 0,
                                         logic [2:0] pcp = 3'd0, mac_t dst = DstUnicast);
-    logic [15:0] ethertype;
-    ethertype = stored_len >= EthHeader + VlanTag * tags + 32 ? 16'h0800 : 16'h88B5;
     tag_counter++;
-    return build_frame(dst, src, tags, 12'd100, pcp, ethertype, stored_len, 32'(tag_counter));
+    return frame_builder::stored(src, stored_len, tags, pcp, dst, 32'(tag_counter));
   endfunction
 
   function automatic xgmii_item new_item(byte_q_t framed, bit tolerant = 0);
@@ -487,8 +505,8 @@ module bnl_tb;
     seq = next_seq[node];
     next_seq[node] = seq + 16'd1;
     stored = new_frame(dan_mac(node), wire_len - FcsBytes - Trailer, tags, 3'd0, dst);
-    if (on_a) push_port(0, new_item(with_fcs(add_trailer(stored, seq, 4'hA)), tolerant));
-    if (on_b) push_port(1, new_item(with_fcs(add_trailer(stored, seq, 4'hB)), tolerant));
+    if (on_a) push_port(0, new_item(frame_builder::on_lan(stored, seq, 4'hA), tolerant));
+    if (on_b) push_port(1, new_item(frame_builder::on_lan(stored, seq, 4'hB), tolerant));
     return seq;
   endfunction
 
@@ -496,7 +514,7 @@ module bnl_tb;
                                          mac_t dst = DstUnicast);
     byte_q_t stored;
     stored = new_frame(san_mac(node), wire_len - FcsBytes, tags, 3'd0, dst);
-    push_port(2, new_item(with_fcs(stored), tolerant));
+    push_port(2, new_item(frame_builder::on_wire(stored), tolerant));
   endfunction
 
   function automatic void push_host(byte_q_t stored, logic [3:0] mask, bit tolerant = 0);
