@@ -119,8 +119,9 @@ formal:
 formal-ci: formal
 
 # LINE, BRANCH AND COVER-POINT COVERAGE
-# One model per testbench, shared by its tests. Builds and runs share one job
-# pool of COVERAGE_JOBS. Leaving a test out can only lower the figures.
+# One model per testbench, shared by its tests. Each model is compiled with
+# COVERAGE_JOBS jobs, and its tests start on COVERAGE_JOBS runners as soon as
+# it is built. Leaving a test out can only lower the figures.
 # - The floor is taken on the default build. The min and max builds read the
 #   same RTL files at other sizes, and make test runs their tests in the
 #   simulator, so they are not built for coverage.
