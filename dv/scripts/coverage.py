@@ -454,7 +454,8 @@ def main():
                     states[key] = state
                     if state["ok"]:
                         pending.extend(test for test in tests if build_key(test) == key)
-                        pending.sort(key=lambda test: durations.get(test["name"], 60.0))
+                        pending.sort(key=lambda test: durations.get(
+                            test["name"], 600.0 if design_list(test["folder"]) else 60.0))
                     lock.notify_all()
         finally:
             with lock:
