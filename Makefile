@@ -135,11 +135,15 @@ COVERAGE_JOBS ?= $(JOBS)
 COVERAGE_SKIP_FOLDERS ?= top_min top_max
 COVERAGE_SKIP ?= top_skew_full
 COVERAGE_SKIP_LONG ?= top_lan_b_fail_live_audit top_worst_rate_shared
+# Tests that fail under Verilator alone are reported without failing the run.
+# Each stands in doc/verification.rst under Known issues.
+COVERAGE_KNOWN_FAILURES ?=
 
 coverage:
 	$(PYTHON) dv/scripts/coverage.py --jobs $(COVERAGE_JOBS) \
 	  $(COVERAGE_SKIP:%=--skip %) $(COVERAGE_SKIP_LONG:%=--skip %) \
-	  $(COVERAGE_SKIP_FOLDERS:%=--skip-folder %)
+	  $(COVERAGE_SKIP_FOLDERS:%=--skip-folder %) \
+	  $(COVERAGE_KNOWN_FAILURES:%=--known-failure %)
 
 # SYNTHESIS AND LAYOUT (outside CI)
 synth:

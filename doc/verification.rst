@@ -1151,21 +1151,29 @@ Line and branch counts follow lcov's rules, so they are not comparable with
 the figures of the earlier script, which counted 2,030 lines and 1,589
 branches for the block.
 
-Two generated functions dominate the build of the top-level model. The
-testbench's initial block, into which Verilator inlines every test task, is a
-coroutine of about 200,000 lines, and Verilator's DFG pass folds the node
-table's SECDED decoder into one expression of 120,000 lines. Compiled alone,
-the testbench file takes 132 CPU seconds at ``-O0`` and had not finished
-after 406 CPU seconds at Verilator's default ``-Os``. The build therefore
-turns DFG off, compiles C++ files over 4 MB at ``-O0`` and the rest at
-``-O1``, and keeps line and branch points out of testbench files.
+The test sequence of ``bnl_tb`` is one initial block, and Verilator copies
+every task and module function it calls into that block at each call site.
+The result is one C++ coroutine, which Verilator cannot split. Two helpers
+made most of it: the handshake loops of a register access and the frame
+builders. A register access now hands its request to a read or a write
+server process in ``bnl_axil_master`` and waits for the answer, and the
+channel delays are still drawn in the caller. The frames are built in static
+class functions, which stay functions of their own. On the default build
+this took the coroutine from about 642,000 to 345,000 lines (44 MB to 23 MB
+of C++) and the Verilator run of the top-level model from 151 to 42 CPU
+seconds.
 
-The C++ builds and the test runs share one pool of ``COVERAGE_JOBS`` slots
-(a make jobserver). At most two models are compiled at once, the top-level
-model first, and the longest tests of an earlier run in the same build
-folder are started first. The path through the top-level model (its
-Verilator run, its C++ build and its longest test) sets the floor of the
-run time.
+Verilator splits the rest of its output into small files and functions, which
+make compiles side by side at ``-O1``. The coroutine's file is compiled at
+``-O0``. DFG stays off, because it folds the node table's SECDED decoder into
+one expression of about 120,000 lines.
+
+The models are built one after the other, the top level first, each with
+``COVERAGE_JOBS`` compile jobs. A model's tests start on ``COVERAGE_JOBS``
+runners as soon as it is built, the longest of an earlier run first (from
+``make test`` or an earlier coverage run). The script reads the names of
+the cover points from Verilator's data, because the lcov data gives them by
+line only.
 
 Formal
 ------

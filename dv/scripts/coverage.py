@@ -403,6 +403,8 @@ def main():
                         help="leave this test out, which can only lower the figures")
     parser.add_argument("--skip-folder", action="append", default=[],
                         help="leave every test of this dv folder out")
+    parser.add_argument("--known-failure", action="append", default=[],
+                        help="report this test's failure under Verilator without failing the run")
     parser.add_argument("select", nargs="*")
     arguments = parser.parse_args()
     build_dir = os.path.abspath(arguments.build)
@@ -424,7 +426,7 @@ def main():
     tests = [test for test in tests if test["name"] not in skipped]
     if not tests:
         sys.exit("no tests selected")
-    known = {name for _, name, _ in entries(KNOWN_FAILURES)}
+    known = {name for _, name, _ in entries(KNOWN_FAILURES)} | set(arguments.known_failure)
 
     # Models are built one at a time, top level first, each with make -j. The
     # tests of a model start as soon as it is built, longest of the last run
@@ -470,7 +472,15 @@ def main():
                 if not pending:
                     return
                 test = pending.pop()
-            result = run(test, states[build_key(test)]["binary"], build_dir, arguments.timeout)
+            try:
+                result = run(test, states[build_key(test)]["binary"], build_dir,
+                             arguments.timeout)
+            except Exception as error:  # counted as a failed run
+                log = os.path.join(build_dir, "runs", test["name"] + ".error")
+                os.makedirs(os.path.dirname(log), exist_ok=True)
+                with open(log, "w") as handle:
+                    handle.write(f"\n%Error: the run could not be taken: {error!r}\n")
+                result = dict(test=test, verdict="ERROR", data="", log=log, seconds=0.0, cpu=0.0)
             with lock:
                 runs.append(result)
 
