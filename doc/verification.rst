@@ -2330,9 +2330,10 @@ Planted faults and tests
   with ``--x-initial unique --x-assign unique`` and run with
   ``+verilator+rand+reset+2`` and ``+verilator+seed+N``. This draws every
   variable that has no initial value, the testbench's included, and cannot
-  be limited to one module. ``make coverage`` does not pass these options
-  yet, so under it the tests still start from Verilator's own initial
-  values. We ran each test this way by hand, not through a make target, for
+  be limited to one module. ``make coverage`` runs these tests with
+  ``+verilator+rand+reset+2`` and the seed of their line, on models built
+  with Verilator's default ``--x-initial`` and without ``--x-assign
+  unique``. We ran each test this way by hand, not through a make target, for
   its own seed and the next five, on models built with the other options of
   ``dv/scripts/coverage.py`` but without coverage. The MAC and buffer
   manager models were compiled at ``-O1`` and the top-level model at
