@@ -361,7 +361,7 @@ def report(design, covers, build_dir, out):
                    f"{branches_hit:7d}/{branches:<7d} {percent(branches_hit, branches):7.1f}%"
                    + ("  below target" if low else ""))
     out.append("")
-    out.append(f"target {TARGET:.0f}% of lines and branches for the block and every unit"
+    out.append(f"target {TARGET:g}% of lines and branches for the block and every unit"
                + (f", below target: {', '.join(below)}" if below else ", met"))
 
     # A miss in the known-misses list is reported and does not fail the run
