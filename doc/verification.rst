@@ -1126,7 +1126,10 @@ other jobs. Every test of the coverage run passed but the known failure
 ``top_seq_restart``, whose data is left out, and 184 of the 184 cover points
 were hit. The run took 3,517 s of wall time, of which the C++ build of the
 top-level model took 1,855 s. The longest runs were ``top_lan_b_fail_live``
-(862 s) and ``top_lan_a_fail_live`` (829 s).
+(862 s) and ``top_lan_a_fail_live`` (829 s). That run used the earlier
+script and testbench, before the register servers, the split build and the
+random start under Verilator described below. No full run of the present
+``make coverage`` has finished yet, so the table has not been taken again.
 
 ===========  ======================  ========================
 Unit         Lines                   Branches
@@ -2063,6 +2066,19 @@ initialisation (see Known issues) before ``make coverage`` started.
        testbench file (43 MB of C++ at ``-O0``) on one core, and its first
        two tests (``top_lan_a_fail_live``, ``top_lan_b_fail_live``) took
        647 s and 652 s
+   * - ``make coverage`` with the register servers and the split build
+     - over 59 min, not finished
+     - the Verilator run of the top-level model took 145 s (46 CPU seconds)
+       and its C++ build 830 s (1,074 CPU seconds). The two LAN failure tests
+       took 497 s and 524 s. After 59 minutes 136 of the 183 tests had
+       passed, the two known failures (``top_seq_restart`` and
+       ``mac_random_start_random``) had failed, and the run was stopped
+       while it built the table models
+
+The second ``make coverage`` row is that target alone on a clean clone of
+this tree, confined to two cores (``taskset -c 0,1 make coverage
+COVERAGE_JOBS=2 JOBS=2``), on a machine shared with other jobs. Its build
+figures are for the top-level model only.
 
 The run did not finish within the time we had, so no figure for the whole of
 ``make ci`` on two cores is given, and it is above the 100 minutes it must
