@@ -2076,7 +2076,7 @@ initialisation (see Known issues) before ``make coverage`` started.
        while it built the table models
 
 The second ``make coverage`` row is that target alone on a clean clone of
-this tree, confined to two cores (``taskset -c 0,1 make coverage
+this tree before the reset fix of the MAC testbench, confined to two cores (``taskset -c 0,1 make coverage
 COVERAGE_JOBS=2 JOBS=2``), on a machine shared with other jobs. Its build
 figures are for the top-level model only.
 
