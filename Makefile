@@ -119,8 +119,9 @@ formal:
 formal-ci: formal
 
 # LINE, BRANCH AND COVER-POINT COVERAGE
-# One model per testbench, shared by its tests. Builds and runs share one job
-# pool of COVERAGE_JOBS. Leaving a test out can only lower the figures.
+# One model per testbench, shared by its tests. Each model is compiled with
+# COVERAGE_JOBS jobs, and its tests start on COVERAGE_JOBS runners as soon as
+# it is built. Leaving a test out can only lower the figures.
 # - The floor is taken on the default build. The min and max builds read the
 #   same RTL files at other sizes, and make test runs their tests in the
 #   simulator, so they are not built for coverage.
@@ -134,11 +135,15 @@ COVERAGE_JOBS ?= $(JOBS)
 COVERAGE_SKIP_FOLDERS ?= top_min top_max
 COVERAGE_SKIP ?= top_skew_full
 COVERAGE_SKIP_LONG ?= top_lan_b_fail_live_audit top_worst_rate_shared
+# Tests that fail under Verilator alone are reported without failing the run.
+# Each stands in doc/verification.rst under Known issues.
+COVERAGE_KNOWN_FAILURES ?=
 
 coverage:
 	$(PYTHON) dv/scripts/coverage.py --jobs $(COVERAGE_JOBS) \
 	  $(COVERAGE_SKIP:%=--skip %) $(COVERAGE_SKIP_LONG:%=--skip %) \
-	  $(COVERAGE_SKIP_FOLDERS:%=--skip-folder %)
+	  $(COVERAGE_SKIP_FOLDERS:%=--skip-folder %) \
+	  $(COVERAGE_KNOWN_FAILURES:%=--known-failure %)
 
 # SYNTHESIS AND LAYOUT (outside CI)
 synth:

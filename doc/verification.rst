@@ -1126,7 +1126,10 @@ other jobs. Every test of the coverage run passed but the known failure
 ``top_seq_restart``, whose data is left out, and 184 of the 184 cover points
 were hit. The run took 3,517 s of wall time, of which the C++ build of the
 top-level model took 1,855 s. The longest runs were ``top_lan_b_fail_live``
-(862 s) and ``top_lan_a_fail_live`` (829 s).
+(862 s) and ``top_lan_a_fail_live`` (829 s). That run used the earlier
+script and testbench, before the register servers, the split build and the
+random start under Verilator described below. No full run of the present
+``make coverage`` has finished yet, so the table has not been taken again.
 
 ===========  ======================  ========================
 Unit         Lines                   Branches
@@ -1151,21 +1154,29 @@ Line and branch counts follow lcov's rules, so they are not comparable with
 the figures of the earlier script, which counted 2,030 lines and 1,589
 branches for the block.
 
-Two generated functions dominate the build of the top-level model. The
-testbench's initial block, into which Verilator inlines every test task, is a
-coroutine of about 200,000 lines, and Verilator's DFG pass folds the node
-table's SECDED decoder into one expression of 120,000 lines. Compiled alone,
-the testbench file takes 132 CPU seconds at ``-O0`` and had not finished
-after 406 CPU seconds at Verilator's default ``-Os``. The build therefore
-turns DFG off, compiles C++ files over 4 MB at ``-O0`` and the rest at
-``-O1``, and keeps line and branch points out of testbench files.
+The test sequence of ``bnl_tb`` is one initial block, and Verilator copies
+every task and module function it calls into that block at each call site.
+The result is one C++ coroutine, which Verilator cannot split. Two helpers
+made most of it: the handshake loops of a register access and the frame
+builders. A register access now hands its request to a read or a write
+server process in ``bnl_axil_master`` and waits for the answer, and the
+channel delays are still drawn in the caller. The frames are built in static
+class functions, which stay functions of their own. On the default build
+this took the coroutine from about 642,000 to 345,000 lines (44 MB to 23 MB
+of C++) and the Verilator run of the top-level model from 151 to 42 CPU
+seconds.
 
-The C++ builds and the test runs share one pool of ``COVERAGE_JOBS`` slots
-(a make jobserver). At most two models are compiled at once, the top-level
-model first, and the longest tests of an earlier run in the same build
-folder are started first. The path through the top-level model (its
-Verilator run, its C++ build and its longest test) sets the floor of the
-run time.
+Verilator splits the rest of its output into small files and functions, which
+make compiles side by side at ``-O1``. The coroutine's file is compiled at
+``-O0``. DFG stays off, because it folds the node table's SECDED decoder into
+one expression of about 120,000 lines.
+
+The models are built one after the other, the top level first, each with
+``COVERAGE_JOBS`` compile jobs. A model's tests start on ``COVERAGE_JOBS``
+runners as soon as it is built, the longest of an earlier run first (from
+``make test`` or an earlier coverage run). The script reads the names of
+the cover points from Verilator's data, because the lcov data gives them by
+line only.
 
 Formal
 ------
@@ -2055,6 +2066,19 @@ initialisation (see Known issues) before ``make coverage`` started.
        testbench file (43 MB of C++ at ``-O0``) on one core, and its first
        two tests (``top_lan_a_fail_live``, ``top_lan_b_fail_live``) took
        647 s and 652 s
+   * - ``make coverage`` with the register servers and the split build
+     - over 59 min, not finished
+     - the Verilator run of the top-level model took 145 s (46 CPU seconds)
+       and its C++ build 830 s (1,074 CPU seconds). The two LAN failure tests
+       took 497 s and 524 s. After 59 minutes 136 of the 183 tests had
+       passed, the two known failures (``top_seq_restart`` and
+       ``mac_random_start_random``) had failed, and the run was stopped
+       while it built the table models
+
+The second ``make coverage`` row is that target alone on a clean clone of
+this tree before the reset fix of the MAC testbench, confined to two cores (``taskset -c 0,1 make coverage
+COVERAGE_JOBS=2 JOBS=2``), on a machine shared with other jobs. Its build
+figures are for the top-level model only.
 
 The run did not finish within the time we had, so no figure for the whole of
 ``make ci`` on two cores is given, and it is above the 100 minutes it must
@@ -2322,9 +2346,10 @@ Planted faults and tests
   with ``--x-initial unique --x-assign unique`` and run with
   ``+verilator+rand+reset+2`` and ``+verilator+seed+N``. This draws every
   variable that has no initial value, the testbench's included, and cannot
-  be limited to one module. ``make coverage`` does not pass these options
-  yet, so under it the tests still start from Verilator's own initial
-  values. We ran each test this way by hand, not through a make target, for
+  be limited to one module. ``make coverage`` runs these tests with
+  ``+verilator+rand+reset+2`` and the seed of their line, on models built
+  with Verilator's default ``--x-initial`` and without ``--x-assign
+  unique``. We ran each test this way by hand, not through a make target, for
   its own seed and the next five, on models built with the other options of
   ``dv/scripts/coverage.py`` but without coverage. The MAC and buffer
   manager models were compiled at ``-O1`` and the top-level model at
