@@ -1750,10 +1750,12 @@ input through the 32-bit compare with the countdown, 12.4 ps short (total
 the compare (DR-51), it met WC setup with 20.0 ps to spare, and ``make eq``
 proved that layout equal to its RTL.
 
-The node table's row is from a later run of the same steps for that unit
-alone, after its entries grew from 133 to 167 bits of payload with the new
-sequence numbering, with ``NUM_CORES`` at 3 on a machine with a load average
-near 20.
+The rows of the three tables are from a later run of ``make pnr`` with
+``PNR_UNITS`` set to the drop and node tables (the full-size proxy table
+runs by default), after the relearn rule stamped each drop entry and gave
+each node entry a learn time (182 bits of payload). It ran with
+``NUM_CORES`` at 3 on a machine with a load average near 20, and neither of
+its two syntheses wrote a warning.
 
 The proxy table at 512 entries replaces the 128-entry run in ``make pnr``
 and passes with half its cells. It was run with ``NUM_CORES`` at 3 on a
@@ -1780,12 +1782,12 @@ Unit                         Cells  Macros  WC setup        WC hold     BC setup
 ``bnl_port``, interlink     23,081       0  575.9 / 0.0     24.4 / 0.0  809.2 / 0.0  25.4 / 0.0    0  0.8 min    pass
 ``bnl_editor``              31,709       0  136.3 / 0.0     43.3 / 0.0  230.8 / 0.0  24.0 / 0.0    0  0.9 min    pass
 ``bnl_mgmt``                36,546       2  38.9 / 0.0      43.4 / 0.0  210.1 / 0.0  10.4 / 0.0    0  1.1 min    pass
-drop table, 1,024 entries   49,874       8  90.2 / 0.0      29.5 / 0.0  594.9 / 0.0  18.3 / 0.0    0  1.6 min    pass
+drop table, 1,024 entries   51,930       8  74.9 / 0.0      41.1 / 0.0  586.0 / 0.0  21.1 / 0.0    0  5.8 min    pass
 ``bnl_bufmgr``, 64 KiB      83,751       9  18.9 / 0.0      52.3 / 0.0  185.7 / 0.0  6.4 / 0.0     0  30.5 min   pass
 ``bnl_fwd``                 79,407       0  166.9 / 0.0     58.0 / 0.0  248.3 / 0.0  26.5 / 0.0    0  1.7 min    pass
 proxy table, 128 entries    85,475       0  63.4 / 0.0      49.1 / 0.0  582.7 / 0.0  17.4 / 0.0    0  2.1 min    pass
-proxy table, 512 entries    41,339       8  154.2 / 0.0     44.9 / 0.0  618.6 / 0.0  20.6 / 0.0    0  20.5 min   pass
-node table, 256 entries    103,971      16  137.8 / 0.0     39.6 / 0.0  618.9 / 0.0  16.5 / 0.0    0  20.5 min   pass
+proxy table, 512 entries    41,723       8  152.6 / 0.0     52.3 / 0.0  628.3 / 0.0  20.9 / 0.0    0  7.5 min    pass
+node table, 256 entries    112,212      16  91.6 / 0.0      18.7 / 0.0  603.7 / 0.0  8.4 / 0.0     0  10.4 min   pass
 ``bnl_decide``, flat       258,723      30  -34.2 / -71.3   14.9 / 0.0  222.5 / 0.0  8.5 / 0.0   254  115 min    fail
 ``bnl_decide``, 2nd run        n/a     n/a  n/a             n/a         n/a          n/a         845  15.2 min   fail
 =========================  =======  ======  ==============  ==========  ===========  ==========  ===  =========  ======
@@ -1843,9 +1845,9 @@ this tree. The buffer manager's row is from a later run of ``make eq`` with
 layouts, on a machine with a load average near 30. Every unit of
 ``PNR_UNITS`` but the decision pipeline had a routed netlist and passed. The
 decision pipeline's layout fails and is of the earlier RTL, so it has no
-proof. The buffer manager's and node table's rows are from later runs of
-``make eq`` for those units alone, on the layouts in their rows of Unit
-layouts. Wall times are on a loaded shared machine with
+proof. The buffer manager's and the three tables' rows are from later
+runs of ``make eq`` for those units alone, on the layouts in their rows of
+Unit layouts. Wall times are on a loaded shared machine with
 two solver threads.
 Cells are the standard cells of the final netlist, and the hash is the first
 12 digits of the netlist's SHA-256, because the layouts are not kept in the
@@ -1919,11 +1921,11 @@ repository.
      - 6 s
      - on
    * - ``drop_table``
-     - ``bnl_hash_table__52827def`` (Entries=1024, KeyW=72, PayloadW=1, WriteDelay=13)
-     - 49,874, 8
-     - ``589a4df3f819``
+     - ``bnl_hash_table__2b2e41c8`` (Entries=1024, KeyW=72, PayloadW=1, WriteDelay=13, StaleKeyW=64)
+     - 51,930, 8
+     - ``4918f42c5582``
      - pass
-     - 7 s
+     - 100 s
      - on
    * - ``bufmgr``
      - ``bnl_bufmgr``
@@ -1947,18 +1949,18 @@ repository.
      - 9 s
      - on
    * - ``node_table``
-     - ``bnl_hash_table__190fe55a`` (Entries=256, KeyW=48, PayloadW=167, WriteDelay=11)
-     - 103,971, 16
-     - ``60558424e486``
+     - ``bnl_hash_table__fc469438`` (Entries=256, KeyW=48, PayloadW=182, WriteDelay=11)
+     - 112,212, 16
+     - ``3f499d814051``
      - pass
-     - 30 s
+     - 279 s
      - on
    * - ``proxy_table_full``
-     - ``bnl_hash_table__d673cd87`` (Entries=512, KeyW=48, PayloadW=16, WriteDelay=9), full-size build
-     - 41,339, 8
-     - ``7e774108d692``
+     - ``bnl_hash_table__6070d005`` (Entries=512, KeyW=48, PayloadW=16, WriteDelay=9), full-size build
+     - 41,723, 8
+     - ``be0f6b38f167``
      - pass
-     - 82 s
+     - 123 s
      - on
 
 Only a finished proof counts as a pass. A missing netlist, a refused job, a
@@ -2289,14 +2291,11 @@ Discard rules and throughput
   synthesis of ``make pnr`` (the place-and-route build with the units kept)
   on this RTL and on the RTL before it. By its layout estimate the worst
   path of ``bnl_decide`` is the record input into the record store at
-  -7.5 ps in both, the three tables' worst paths are at their ports
-  (-9.2, +0.2 and -2.2 ps, against -16.9, -3.4 and -4.3 ps before), and the
-  clock misses by 49 ps against 41 ps before, both times in the ingress
-  unit's time stamp path. The tables' new module names are in the
-  Makefile, the full-size proxy table's from the second synthesis of
-  ``make pnr``, whose estimate misses the clock by 61 ps and was not
-  compared with the earlier RTL. The layouts and equivalence runs were not
-  repeated.
+  -7.5 ps in both, and the clock misses by 49 ps against 41 ps before, both
+  times in the ingress unit's time stamp path. The three tables were laid
+  out again on this RTL and pass at both corners with no DRC violation, and
+  ``make eq`` proves each equal to its RTL (Unit layouts, Equivalence). The
+  decision pipeline's flat layout was not repeated.
 - The node entry grew by 34 bits (the window base and a kept frame per LAN,
   less the run candidates' wrap counts), which widens the node table's bank
   word. Synthesis and the node table's layout and equivalence were run again
@@ -2367,31 +2366,30 @@ Planted faults and tests
   ``mac_random_start_random`` (seeds 33 to 38) and
   ``mac_random_start_resets`` (seeds 32 to 37) pass.
 
-  ``bufmgr_random_start`` passes with seeds 15, 16, 17 and 19 and fails with
-  seeds 18 and 20, both at the first clock edge on ``a_pointers`` of
-  ``bnl_bufmgr_fifo_checker`` in the release unit's handle and cell FIFOs.
+  ``bufmgr_random_start`` failed with seeds 18 and 20 at the first clock
+  edge, on checkers of the buffer manager's FIFOs and descriptor write-back.
   The buffer manager resets its units from ``core_rst``, a flop copy of
-  ``rst`` without a reset of its own, and the FIFO checkers are disabled by
-  that copy. When it starts low, the first edge checks pointers that still
-  hold their random values. The run stops at that assertion, so the rest of
-  it was not seen. The checkers should also be held off until the copy has
-  been loaded once.
+  ``rst`` without a reset of its own, and those checkers were disabled by
+  that copy alone, so a copy that started low let the first edge check
+  random pointers. The descriptor checker also compared a write-back with
+  the last committed descriptor of a handle that no commit had written,
+  which a random start leaves in the RAM. Both checkers now start once the
+  copy has been seen high, and the descriptor check covers written handles
+  only. The design was not changed. ``bufmgr_random_start`` then passed
+  with seeds 15 to 20 (hand runs, as above).
 
   ``top_random_start_lan_to_interlink`` (seeds 77 to 82) and
-  ``top_random_start_interlink_to_lans`` (seeds 78 to 83) pass, except with
-  seed 80. Both tests then fail on the same assertion in the release
-  unit's handle FIFO at 3 ns, just after the testbench turns the bound
-  assertions back on two core edges into the run, so this is most likely
-  the same start value of the registered reset. It has not been traced
-  further.
+  ``top_random_start_interlink_to_lans`` (seeds 78 to 83) passed, except
+  with seed 80, before that checker change. Both tests then failed on the
+  same FIFO assertion in the release unit's handle FIFO at 3 ns. They have
+  not been run with seed 80 since the change.
 - The admission paragraph of the interface note states three bounds that
-  ``top_oversubscribed`` derives its refusal range from: an average gap of
-  at most 12 + 3/N bytes over N back-to-back frames, at most four frames of
-  a port past its queues, and admission within 96 port cycles of a frame's
-  last word. They were written from the allowances of the reference model,
-  which the test met before they were stated. No assertion checks them in
-  the RTL, and the count of frames past the queues has not been worked out
-  from the reader, editor and egress FIFO depths.
+  ``top_oversubscribed`` derives its refusal range from. Admission within
+  96 port cycles of a frame's last word is asserted in every top-level test
+  (`Admission bounds in the RTL`_), and the rate tests reach 20 port cycles.
+  The bound of four frames past a port's queues does not hold (DR-54 and
+  ``top_oversubscribed_past_queues`` above). The average gap of at most
+  12 + 3/N bytes over N back-to-back frames is not asserted anywhere.
 - A run stopped by a signal while the simulator builds a model can leave
   that model's cache entry incomplete. Every later test of that build in
   the same cache then ends without a pass line and fails. This was seen
