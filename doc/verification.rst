@@ -2478,13 +2478,21 @@ Release
 Release 1.0 is not tagged. Every feature of the requirements is present,
 and every planted fault runs in CI. These stand against it:
 
-- the decision pipeline has no passing layout, and the whole block has not
-  been laid out
-- ``make ci`` does not finish within 100 minutes on two cores
-- a relearn is covered by unit tests only, with table access standing for
-  an eviction or an uncorrectable error (DR-49)
-- the port FIFO bound under host load has no unbounded proof
+- the decision pipeline has no passing layout after two flat runs, and the
+  whole block has not been laid out
+- ``make ci`` does not finish within 100 minutes on two cores (Run time of
+  CI)
+- the port FIFO bound under host load has no unbounded proof after two
+  attempts, only proved harness invariants and a bounded check
 - ``top_seq_restart``, outside the stated restart limit, delivers three
   late copies twice where the earlier rule delivered none
+- the interface note's bound of four frames past a port's queues does not
+  hold in the RTL, which reaches seven (DR-54)
+- in a node-table overrun, nodes learned in the tick of a node eviction
+  deliver counted second copies of their first frames (278 in
+  ``top_tables_full``)
+- the register takes a ``DROP_FORGET`` above the 15,872 ticks that the
+  relearn rule needs
 - by the ideal-clock count the full-size build misses 1,739 ps by 133 ps
-  at the forwarding port 2 queue counters
+  at the forwarding port 2 queue counters, and ``make eq-reset`` gives no
+  pass
