@@ -2279,7 +2279,12 @@ Discard rules and throughput
   same holds for every node learned in the tick of a node eviction, because
   the box does not keep the evicted node's address. In ``top_tables_full``,
   where the node table is overrun, 278 second copies were delivered and
-  counted this way, where the earlier RTL delivered none.
+  counted this way, where the earlier RTL delivered none. An uncorrectable
+  node entry does the same for the relearned node through the rest of the
+  tick, and in ``top_ecc_table`` the node's 20 following pairs each reached
+  the interlink twice, counted, where the earlier RTL delivered them once.
+  That test allows up to 21 such evictions, because the model does not time
+  the ticks.
 - ``DROP_FORGET`` is now limited to 15,872 ticks (1.04 s). The register
   still takes any 16-bit value, and a longer forget time can let a held
   learn time wrap, after which a relearned node can again match its earlier
@@ -2490,7 +2495,8 @@ and every planted fault runs in CI. These stand against it:
   hold in the RTL, which reaches seven (DR-54)
 - in a node-table overrun, nodes learned in the tick of a node eviction
   deliver counted second copies of their first frames (278 in
-  ``top_tables_full``)
+  ``top_tables_full``), and a node relearned after an uncorrectable entry
+  does the same for the rest of the tick (20 in ``top_ecc_table``)
 - the register takes a ``DROP_FORGET`` above the 15,872 ticks that the
   relearn rule needs
 - by the ideal-clock count the full-size build misses 1,739 ps by 133 ps

@@ -530,6 +530,11 @@ task automatic test_ecc_table();
   read_box(MIB_NODE_UNCORRECTABLE, count_after);
   if (count_after == count_before) tb_fail("NODE_UNCORRECTABLE did not count");
   expect_irq(IRQ_TABLE_UNCORRECTABLE, 1, "node table");
+
+  // The relearn after an uncorrectable node entry takes its learn time from the
+  // next drop-table tick, so each of the node's 21 pairs sent in the tick can
+  // deliver both copies, the second counted as a drop eviction.
+  model.count(box_counter(MIB_DROP_EVICTIONS), 21, 1);
   key = '0;
   key[47:0] = dan_mac(101);
   table_search(1, key, found, entry);
