@@ -1444,12 +1444,13 @@ task automatic test_regs_counters();
   expect_read(OffIrqStatus, 32'h1 << IrqBitTableUncorrectable, 32'h1 << IrqBitTableUncorrectable,
               "uncorrectable table entry");
 
-  // Copy B learns the node again with the same extended number, so it
-  // still meets the entry of copy A.
+  // Copy B learns the node again with a learn time in the next drop-table
+  // tick, so it no longer sees the entry of copy A. Both copies are
+  // delivered, and copy B's entry replaces copy A's as a counted eviction.
   arm_inject(InjectNodeTable, 1);
   stored = new_frame(dan_mac(163), 100 - FcsBytes - Trailer);
   lan_b_in.paused = 1;
-  push_lan_expected(0, with_fcs(add_trailer(stored, 16'd0, 4'hA)));
+  push_lan_expected(0, with_fcs(add_trailer(stored, 16'd0, 4'hA)), 2);
   push_port(1, lan_item(with_fcs(add_trailer(stored, 16'd0, 4'hB)), 0));
   wait_sent(0, lan_a_in.frames_sent + 1);
   wait_injection_spent("node table double");
@@ -1457,7 +1458,8 @@ task automatic test_regs_counters();
   expect_received(0, with_fcs(add_trailer(stored, 16'd0, 4'hA)));
   expect_received(1, with_fcs(add_trailer(stored, 16'd0, 4'hB)));
   expect_lan_frame_out(2, with_fcs(add_trailer(stored, 16'd0, 4'hA)));
-  expect_rise(box_index(BoxDupDiscardB));
+  expect_lan_frame_out(2, with_fcs(add_trailer(stored, 16'd0, 4'hB)));
+  expect_rise(box_index(BoxDropEvictions));
   expect_rise(box_index(BoxNodeUncorrectable));
   counters_check("double-bit node entry");
 
