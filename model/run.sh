@@ -58,4 +58,29 @@ check prp_discard_plan "$work/prp_discard_plan.m" fail
 sed 's/^  NoStraddle: false;/  NoStraddle: true;/' "$root/model/prp_discard.m" > "$work/prp_discard_straddle.m"
 check prp_discard_straddle "$work/prp_discard_straddle.m" fail
 
+check hsr_ring "$root/model/hsr_ring.m" pass
+
+sed 's/^  Coupling: false;/  Coupling: true;/' "$root/model/hsr_ring.m" > "$work/hsr_coupling.m"
+check hsr_coupling "$work/hsr_coupling.m" pass
+
+# PRP LAN A frames delivered to the host without the table.
+sed 's/^  LanInTable: true;/  LanInTable: false;/' "$work/hsr_coupling.m" > "$work/hsr_coupling_lan.m"
+check hsr_coupling_lan "$work/hsr_coupling_lan.m" fail
+
+# Replacing entries that hold both ring ports first, with and without the
+# eviction count checked.
+sed 's/^  CompleteFirst: false;/  CompleteFirst: true;/' "$root/model/hsr_ring.m" > "$work/hsr_ring_complete.m"
+check hsr_ring_complete "$work/hsr_ring_complete.m" fail
+sed 's/^  CheckHold: true;/  CheckHold: false;/' "$work/hsr_ring_complete.m" > "$work/hsr_ring_complete_nohold.m"
+check hsr_ring_complete_nohold "$work/hsr_ring_complete_nohold.m" fail
+
+sed 's/^  InsertOnDeliver: false;/  InsertOnDeliver: true;/' "$root/model/hsr_ring.m" > "$work/hsr_ring_deliver.m"
+check hsr_ring_deliver "$work/hsr_ring_deliver.m" fail
+
+# A table smaller than the round trip needs.
+sed 's/^  TableSize: 3;/  TableSize: 2;/' "$root/model/hsr_ring.m" > "$work/hsr_ring_small.m"
+check hsr_ring_small "$work/hsr_ring_small.m" fail
+sed 's/^  CheckHold: true;/  CheckHold: false;/' "$work/hsr_ring_small.m" > "$work/hsr_ring_small_nohold.m"
+check hsr_ring_small_nohold "$work/hsr_ring_small_nohold.m" fail
+
 exit "$failed"
