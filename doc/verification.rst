@@ -1504,13 +1504,13 @@ The arbiter's own properties are also the concurrent assertions of
 Protocol models
 ---------------
 
-Two Murphi models, described with their limits in ``model/README.rst``, are
+Three Murphi models, described with their limits in ``model/README.rst``, are
 run with ``make model`` outside CI, each verifier on three threads under a
 limit of 300 s. The discard model checks the duplicate-discard protocol over
 two LANs with losses on either or both, skew, eviction, wraparound and one
 node restart, and the decision pipeline model steps the pipeline cycle by
 cycle with its tables, interlock and the admission-before-write-back order.
-Both are explored exhaustively.
+The HSR ring model is described below. All three are explored exhaustively.
 
 To finish within the limit, the discard model was cut to a 3-bit sequence
 number, a drop table of two sets of one way, and one frame in flight per
@@ -1552,6 +1552,54 @@ The ``PlanResync`` counterexample is repeated by the directed test
 tests: one run shared by both LANs (``tables_decide_both_out``), numbering
 from an open run (``tables_decide_stray_copy``) and alternate losses on
 both LANs at a window of 1 (``tables_decide_both_lose``).
+
+HSR ring model
+~~~~~~~~~~~~~~
+
+``model/hsr_ring.m`` checks the ring rules of the HSR modes before their RTL
+is written. The box sits in a ring of three nodes with a drop table of three
+entries, each with a mask of the ports its frame arrived on. Its links lose
+frames and one may break, a source may stop removing its own frames, and the
+interlink refuses frames at random. Its second configuration
+(``hsr_coupling``) makes the third node the partner RedBox of the same PRP
+network, with port 2 as PRP LAN A and a third arrival bit. What each run
+checks, its size and what the cut leaves out are in ``model/README.rst``.
+
+The variants must each stop at a counterexample. They keep the earlier
+rules that the model ruled out: replacing complete entries first, inserting
+only when the interlink admits, a table smaller than the round trip needs,
+and PRP LAN A frames that reach the host without the table.
+
+=====================================  ===========================  =========  ======
+Model (``make model``)                 Result                          States  Time
+=====================================  ===========================  =========  ======
+``hsr_ring``                           no error, complete             318,872  13 s
+``hsr_coupling``                       no error, complete           2,430,351  132 s
+``hsr_coupling_lan``                   counterexample, as expected      2,501  0 s
+``hsr_ring_complete``                  counterexample, as expected    280,971  7 s
+``hsr_ring_complete_nohold``           counterexample, as expected    775,488  21 s
+``hsr_ring_deliver``                   counterexample, as expected     16,055  0 s
+``hsr_ring_small``                     counterexample, as expected      9,253  1 s
+``hsr_ring_small_nohold``              counterexample, as expected     47,143  1 s
+=====================================  ===========================  =========  ======
+
+The figures are from one run of ``make model`` with ``MODEL_THREADS=2``
+under ``taskset -c 2-7``, on a shared machine whose load average was near
+17 on eight cores. The other models passed in the same run. Their rows above
+are from an earlier run on three threads. With several threads the search
+order varies, so a variant's state count and trace can differ from run to run.
+
+No HSR RTL or testbench exists yet, so no test repeats these counterexamples.
+The HSR top-level tests must cover each of them:
+
+- a source that stops removing a group frame while through unicasts fill the
+  drop table (replacement whatever the mask);
+- the same source with the interlink refusing the frame on every lap
+  (insert when the forward is admitted);
+- a healthy loaded ring with through unicasts, in which the eviction counter
+  stays at 0;
+- a PRP frame arriving at the host from PRP LAN A and from the ring, which
+  the host takes once.
 
 Mutants
 -------

@@ -12,10 +12,9 @@
 -- a copy only when its queue is full. The partner's own frames, its table
 -- and what it delivers to LAN B are not modelled.
 --
--- The coupling configuration is cut further to finish in time. Its links
--- lose nothing, the single failure is the partner's, the interlink admits
--- every frame (the host may refuse), X always removes its own frames, and the
--- box sends no frames of its own.
+-- The coupling configuration is cut further to finish in time. X sends only
+-- group frames and always removes its own, and the box sends no frames of its
+-- own. The single failure is one link break or the partner's failure.
 --
 -- Time is counted in frames sent anywhere on the ring. A frame may be sent
 -- only while every copy in flight lags it by fewer than IdCount frames, which
@@ -622,7 +621,7 @@ ruleset n: node_t; d: dir_t do
   end;
 
   rule "link loses a frame"
-    !Coupling & ring[n][d].count > 0
+    ring[n][d].count > 0
   ==>
   begin
     frame[ring[n][d].slot[0].id].lossy := true;
@@ -633,8 +632,7 @@ endruleset;
 
 ruleset n: node_t; d: dir_t; interlink_ok: boolean; host_ok: boolean do
   rule "box receives from the ring"
-    ring[n][d].count > 0 & next(n, d) = BoxNode &
-    (Coupling | host_ok) & (!Coupling | interlink_ok)
+    ring[n][d].count > 0 & next(n, d) = BoxNode & (Coupling | host_ok)
   ==>
   begin
     box_ring_receive(n, d, interlink_ok, host_ok);
@@ -662,7 +660,7 @@ end;
 
 ruleset l: node_t do
   rule "link breaks"
-    !Coupling & breaks < MaxBreaks & !broken[l]
+    breaks < MaxBreaks & !broken[l]
   ==>
   begin
     broken[l] := true;
