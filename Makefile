@@ -92,10 +92,11 @@ mutants-ci:
 # failed, undecided or unfinished proof fails the target.
 # The proof tool's work folders hold copies named config.sby, which are no jobs.
 FORMAL_JOBS := $(sort $(shell find dv/formal dv/tables/formal -name '*.sby' ! -name config.sby))
-# The limit per job is 900 s. The cell proof needs about 145 s of solver time
-# alone and the table proof ran 944 s on a machine loaded far beyond its
-# cores, so 300 s failed jobs by time alone.
-FORMAL_TIME_LIMIT ?= 900
+# The limit per job is 2,400 s. In make ci the jobs run beside the coverage
+# run with one solver process on six or fewer cores, and there the table job
+# (four tasks, about 330 s alone) ran past 900 s with its three proofs passed
+# and its cover task unfinished.
+FORMAL_TIME_LIMIT ?= 2400
 FORMAL_PROCESSES ?= 2
 
 formal:

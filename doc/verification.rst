@@ -1183,7 +1183,7 @@ Formal
 
 Formal proofs run in SymbiYosys at small sizes. ``make formal`` runs the
 default tasks of every job with two processes, each job under a wall-clock
-limit of 900 s (``FORMAL_TIME_LIMIT``). A job passes only when the tool exits
+limit of 2,400 s (``FORMAL_TIME_LIMIT``). A job passes only when the tool exits
 with 0 and every task reports PASS, so a failed, undecided or timed-out task
 fails the target. ``make formal`` is part of CI (``formal-ci`` is the same
 target). The property each job is written for is also a concurrent assertion
@@ -1334,7 +1334,7 @@ above, where the tasks of a job run two at a time. The ingress job's times
 are from ``make formal FORMAL_JOBS=dv/formal/bnl_ingress_bound.sby``, the
 target run on that job alone, in the same way, at a load average near 21 on
 8 cores. The buffer-manager and ingress jobs carry a time-out of 600 s of their
-own, below the target's limit of 900 s.
+own, below the target's limit of 2,400 s.
 
 The induction on 32 cells did not finish within 12 minutes with yices or 10
 minutes with bitwuzla, and the bounded check reaches 14 cycles only after
