@@ -1120,34 +1120,34 @@ built without coverage points, because lcov cannot remove lines by number.
 Files that only the place-and-route build reads (the macro wrappers of the
 RAMs) are not in any testbench and are not counted.
 
-The figures below come from ``make coverage`` with 8 jobs on a clean clone
-of this tree, through lcov on the default build, on a machine shared with
-other jobs. Every test of the coverage run passed but the known failure
-``top_seq_restart``, whose data is left out, and 184 of the 184 cover points
-were hit. The run took 3,517 s of wall time, of which the C++ build of the
-top-level model took 1,855 s. The longest runs were ``top_lan_b_fail_live``
-(862 s) and ``top_lan_a_fail_live`` (829 s). That run used the earlier
-script and testbench, before the register servers, the split build and the
-random start under Verilator described below. No full run of the present
-``make coverage`` has finished yet, so the table has not been taken again.
+The figures below come from ``make coverage`` within ``.ci/run`` on a clean
+clone of this tree, confined to six cores (``taskset -c 2-7``, 6 jobs) on a
+machine shared with other jobs. Every test of the coverage run passed but
+the two known failures (``top_seq_restart`` and
+``top_oversubscribed_past_queues``), whose data is left out, and 186 of the
+186 cover points were hit. The run took 1,979 s of wall time and 7,730 CPU
+seconds (Verilator 122, C++ builds 2,543, runs 5,065). The C++ build of the
+top-level model took 501 s (1,068 CPU seconds), and the longest runs were
+``top_regs_counters`` (522 s), ``top_worst_rate`` (297 s) and
+``top_worst_rate_short_host`` (294 s).
 
 ===========  ======================  ========================
 Unit         Lines                   Branches
 ===========  ======================  ========================
-``bufmgr``   99.5 % (752 of 756)     99.3 % (3744 of 3772)
-``cdc``      99.2 % (127 of 128)     99.2 % (1171 of 1180)
+``bufmgr``   99.5 % (750 of 754)     99.3 % (3788 of 3816)
+``cdc``      100.0 % (128 of 128)    99.4 % (1173 of 1180)
 ``common``   100.0 % (7 of 7)        100.0 % (158 of 158)
-``editor``   99.6 % (256 of 257)     95.9 % (563 of 587)
-``fwd``      99.6 % (268 of 269)     96.4 % (132 of 137)
+``editor``   99.6 % (256 of 257)     96.8 % (568 of 587)
+``fwd``      99.6 % (268 of 269)     99.3 % (136 of 137)
 ``ingress``  99.7 % (347 of 348)     99.0 % (502 of 507)
-``mac``      98.6 % (579 of 587)     91.8 % (2449 of 2667)
-``mgmt``     96.8 % (726 of 750)     96.8 % (276 of 285)
+``mac``      98.8 % (580 of 587)     91.9 % (2451 of 2667)
+``mgmt``     96.9 % (727 of 750)     96.8 % (276 of 285)
 ``port``     100.0 % (5 of 5)        100.0 % (48 of 48)
 ``sup``      100.0 % (166 of 166)    100.0 % (76 of 76)
-``tables``   99.9 % (881 of 882)     95.6 % (5225 of 5464)
+``tables``   99.9 % (966 of 967)     97.1 % (5393 of 5556)
 ``top``      100.0 % (3 of 3)        no branches
 ``tsu``      100.0 % (44 of 44)      100.0 % (98 of 98)
-Block        99.0 % (4161 of 4202)   96.4 % (14442 of 14979)
+Block        99.1 % (4247 of 4285)   97.0 % (14667 of 15115)
 ===========  ======================  ========================
 
 Line and branch counts follow lcov's rules, so they are not comparable with
