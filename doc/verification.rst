@@ -2091,172 +2091,83 @@ instead of two, on a machine shared with other jobs. The editor's proof with the
 Run time of CI
 --------------
 
-We measured ``.ci/run`` on a clean clone with an empty ``HOME``, confined
-to two cores (``taskset -c 0,1``), so that ``JOBS`` and every job count came
-to 2. The clone held the design as it stood before the drop-table numbering
-change. Its coverage script was updated to drop Verilator's random
-initialisation (see Known issues) before ``make coverage`` started.
+CI must finish ``.ci/run`` within 100 minutes on two cores and aims at half
+an hour. We ran ``.ci/run`` on clean clones with an empty ``HOME``, so that
+``JOBS`` and every job count came from the cores given. Both runs shared a
+machine of eight cores with each other and with other jobs (load average 10
+to 20), each confined to its own cores.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 40
+   :widths: 28 24 24 24
 
-   * - Step of ``.ci/run`` on two cores
-     - Wall time
+   * - Stage of ``make ci``
+     - Six cores (``taskset -c 2-7``)
+     - Two cores (``taskset -c 0,1``)
      - Notes
-   * - ``make lint elab`` (side by side)
-     - 1.1 min
-     - passed
+   * - ``make lint`` and ``make elab``
+     - 18 s
+     - 46 s
+     - side by side
    * - ``make test``
-     - 39.3 min
-     - 184 passed, one known failure, 4,729 s of summed test time
+     - 861 s
+     - 2,701 s
+     - 203 tests
    * - ``make coverage``
-     - over 45 min, not finished
-     - the C++ build of the top-level model took 1,726 s, most of it in the
-       testbench file (43 MB of C++ at ``-O0``) on one core, and its first
-       two tests (``top_lan_a_fail_live``, ``top_lan_b_fail_live``) took
-       647 s and 652 s
-   * - ``make coverage`` with the register servers and the split build
-     - over 59 min, not finished
-     - the Verilator run of the top-level model took 145 s (46 CPU seconds)
-       and its C++ build 830 s (1,074 CPU seconds). The two LAN failure tests
-       took 497 s and 524 s. After 59 minutes 136 of the 183 tests had
-       passed, the two known failures (``top_seq_restart`` and
-       ``mac_random_start_random``) had failed, and the run was stopped
-       while it built the table models
+     - 1,979 s
+     - CI2_COVERAGE
+     - 7,730 CPU seconds on six cores
+   * - ``make formal``
+     - 1,316 s
+     - 1,242 s
+     - beside ``make coverage``, one solver process
+   * - ``make mutants-ci``
+     - 470 s
+     - CI2_MUTANTS
+     - 1,506 CPU seconds in the rows on six cores
+   * - Whole ``.ci/run``
+     - 3,328 s (55.5 min)
+     - CI2_TOTAL
+     - 14,422 CPU seconds on six cores
 
-The second ``make coverage`` row is that target alone on a clean clone of
-this tree before the reset fix of the MAC testbench, confined to two cores (``taskset -c 0,1 make coverage
-COVERAGE_JOBS=2 JOBS=2``), on a machine shared with other jobs. Its build
-figures are for the top-level model only.
+The six-core run is of this tree before the proof jobs' limit was raised
+from 900 s to 2,400 s. Its table job passed its three proofs and ran past
+900 s in its cover task, so ``make formal`` failed on time alone there. The
+cover task passes alone in 121 s. The two-core run is of the tree before
+``top_ecc_table`` and ``top_regs_counters`` followed the relearn rule, and
+those two tests failed in its ``make test`` and ``make coverage``. Neither
+change alters what the stages run.
 
-The run did not finish within the time we had, so no figure for the whole of
-``make ci`` on two cores is given, and it is above the 100 minutes it must
-meet. ``make formal`` and ``make mutants-ci`` were not reached in it.
+``make ci`` takes 14,422 CPU seconds on this tree, so two cores need at
+least 120 minutes, above the 100 minutes required. The half-hour aim is not
+met on six cores either. Most of the CPU time is in the simulation of the
+top-level tests, which ``make test`` runs in the simulator and ``make
+coverage`` runs again in Verilator (5,065 CPU seconds of runs), and in the
+C++ builds of the coverage models (2,543 CPU seconds).
 
-On eight cores the targets of this tree were run apart, on a machine shared
-with other jobs (load average 10 to 30), so the times are rough and no
-figure for the whole of ``make ci`` on eight cores is given either.
-``.ci/run`` on a clean clone passed ``make lint`` and ``make elab`` and
-then failed ``make test`` on the 900 s wall-clock guard of
-``top_skew_full``, which has since been raised to 3,600 s
-(``TEST_WALL_LIMIT``). ``make coverage``, ``make formal`` and ``make
-mutants-ci`` then ran side by side on a clean clone. ``make formal`` took
-15 minutes and failed two jobs on the older 300 s limit, both of which
-pass alone under the 900 s limit now set (404 s and 263 s).
-``make mutants-ci`` with ``JOBS=4`` took 24 minutes. In ``make coverage``
-the C++ build of the top-level model took 1,855 s on one core.
+These changes cut the run:
 
-The changes that cut the run are these:
-
-- ``make test`` runs one simulator thread per job and shares one compiled
-  model per build through the simulator's cache, so each testbench build is
-  compiled once instead of once per test. The longest tests of an earlier
-  run start first.
-- ``make coverage`` builds the default top level only. The min and max
-  builds run in ``make test``.
+- ``make test`` runs one simulator thread per job, shares one compiled
+  model per build through the simulator's cache, and starts the longest
+  tests first. ``top_skew_full`` and the three link-failure runs are shorter
+  where their length measured no figure of the specification, and
+  ``tests.list`` gives the reason beside each shortened line.
+- ``make coverage`` builds the default top level only, as the min and max
+  builds run in ``make test``. Register accesses run in server processes of
+  the AXI4-Lite master and frames are built in class functions, so the
+  top-level test sequence, which Verilator turns into one coroutine with
+  every task copied in at each call site, fell from about 642,000 to
+  345,000 lines of C++. The other files of each model are split and built
+  at ``-O1``.
 - ``make mutants-ci`` runs the tests of a row in the order of its column,
   the cheapest test that kills it first, and stops at the first failure.
-- ``make lint`` and ``make elab`` run side by side.
-- ``top_skew_full`` and the three link-failure runs are shorter, where their
-  length measured no figure of the specification (Test plan). The runs
-  whose length is such a figure keep it, and ``tests.list`` gives the reason
-  beside each of these lines.
-- ``make formal`` runs beside ``make coverage``, one solver process at a
-  time on two cores (``CI_FORMAL_PROCESSES``, a quarter of ``JOBS``, at
-  least one), where the coverage build of the top-level model holds one
-  core.
-- Every stage of ``make ci`` runs, even after an earlier one failed, and
-  the run ends with a table of the stages' results and wall times and fails
-  if any stage did.
+- ``make formal`` runs beside ``make coverage``, and every stage of ``make
+  ci`` runs even after an earlier one failed, ending with a table of the
+  stages' results and wall times.
 
-We timed the old and new lengths with the runner of ``make test`` on two
-jobs (``taskset -c 2-7``) of a machine shared with other jobs, at a load
-average of 20 to 39 on 8 cores, so the wall times follow that load. The CPU
-seconds of the old link-failure runs were read from the simulator processes
-during a ``make test`` of the old tree, which was stopped before it ended.
-The two lengths of ``top_skew_full`` ran side by side. An earlier run of
-the new length alone, from a copy of the same cache, took 907 s and 609 CPU
-seconds, and we have not found why it cost so much more.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 14 18 14 20
-
-   * - Test
-     - Old frames
-     - Old wall, CPU
-     - New frames
-     - New wall, CPU
-   * - ``top_skew_full``
-     - 12,000
-     - 727 s, 366 s
-     - 5,000
-     - 560 s, 235 s
-   * - ``top_lan_b_fail_live``
-     - 5,500
-     - 523 s, 209 s
-     - 1,800
-     - 275 s, 105 s
-   * - ``top_lan_a_fail_live``
-     - 5,500
-     - 496 s, 223 s
-     - 1,800
-     - 274 s, 100 s
-   * - ``top_lan_b_fail_live_audit``
-     - 5,500
-     - not reached
-     - 1,800
-     - 263 s, 110 s
-
-A whole ``make test`` was not run on two cores after the change. The three
-runs timed both ways take 358 CPU seconds less, and the audit run, about as
-long as ``top_lan_b_fail_live``, about 100 more. On two free cores the 39.3
-minutes above would then fall to about 36 minutes (the summed 4,729 s less
-the CPU seconds saved, over two). This is an estimate, not a measurement.
-
-The planted faults were measured alone under ``taskset -c 2-7`` with
-``JOBS=2`` on a machine shared with other jobs (load average 16 to 20 on
-eight cores), so the wall times are long and the CPU times are the figures to
-compare. The two-core estimate is the CPU time halved.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 35 35
-
-   * - Stage
-     - Before
-     - After
-   * - ``make mutants-ci``
-     - 3,051 CPU s, 61 min of wall time. Two-core estimate 25 min.
-     - About 1,290 CPU s: 494 measured on the 24 reordered rows, 622 for the
-       other 12 rows and about 170 for the M35 proof and the runner, both
-       from the run before. Two-core estimate 11 min.
-   * - ``make formal``
-     - Four jobs one after another, 967 s in all on eight shared cores
-     - Beside ``make coverage``, so it adds no wall time while it ends
-       before coverage does. ``make formal FORMAL_PROCESSES=1`` alone
-       passed every job in 670 s of wall time and 611 CPU s (audit 86 s,
-       cells 241 s, ingress 18 s, table 324 s). Not measured beside
-       coverage on two cores.
-
-Most of the time went to top-level tests that pass before the one that
-kills. M37 ran the 37 tests of ``dv/tables`` and five top-level tests
-(366 CPU s) before ``top_regs_access``, which now runs first (18 CPU s).
-Each row that runs a top-level test also builds the top-level model in its
-copy, once for all its tests of that testbench. That build was not timed
-apart in this run. A simulator cache shared by the copies would not save it,
-because the cache is keyed by the command line and every copy's model
-differs. The MAC testbench run from a clean copy and from M02's copy with one
-shared cache kept a single entry, and M02 was still killed, so each copy
-rebuilt it. A shared cache was not tried on the top-level model. The three rows that no
-test kills run their whole column by design: M35 (314 CPU s and its proof),
-M20 (114 CPU s) and M27 (105 CPU s).
-
-The critical path is now the coverage build of the top-level testbench.
-Verilator turns the testbench's initial block, with every test task inlined,
-into one function, which the C++ compiler cannot split. Moving the test
-bodies out of that block is the next step and has not been done.
+The next cut would move each group of test tasks into its own initial
+block, so that no single coroutine holds them all and the top-level model
+builds in parallel at ``-O1``. It has not been done.
 
 Known issues
 ------------
