@@ -1680,37 +1680,35 @@ cells below, and every RAM macro is a platform fakeram or fakeregfile.
      - Macros
      - Make target
    * - Full size (``rtl/build/default.f``)
-     - 471,549
-     - 113,778
+     - 481,447
+     - 115,598
      - 145
      - ``make synth``
    * - Place and route (``rtl/build/pnr.f``)
-     - 494,195
-     - 130,792
+     - 504,344
+     - 132,734
      - 41
      - ``make synth-pnr``
 
-The full-size run is of the tree with the allocator counts of DR-53, before
-the latest changes to the decision pipeline and the hashed tables were
-merged. The place-and-route run is of the tree before DR-53 and has not been
-repeated. Neither run wrote a warning. By the synthesis estimate of the
-layout the core clock is met with 1 ps to spare on the full-size build, on
-a path from the late proxy kind register of the decision pipeline to the
-proxy table's write line, and with 19 ps on the place-and-route build, from
-the node kind register to the node table's write line. The port clocks have
-at least 1,804 ps to spare on the full-size build.
+Both runs are of this tree, and neither wrote a warning. By the synthesis
+estimate of the layout the core clock is met with 41 ps to spare on the
+full-size build and with 38 ps on the place-and-route build, both on paths
+into the node table's write line (from the node kind register and from the
+coarse time). The port clocks have at least 1,804 ps to spare on the
+full-size build.
 
 Synthesis also times the core clock with ideal clocks and wires estimated
 by fan-out alone, before any repair. By that count the worst path misses
-1,739 ps by 133 ps on the full-size build, at the queue counters of
-forwarding port 2, and by 139 ps on the place-and-route build, at the leak
-audit's countdown. No buffer-manager endpoint is among the 20 worst of the
-full-size build, which reach down to 50.5 ps short. Before DR-53 the 17
-worst endpoints of the full-size build were the allocator's free and
-allocated cell counts and its prefetch count, 486 ps short, on paths from
-the drain index of line writer 0 through the drain decision and the cell
-pop into the count adders. Before the owed masks were pipelined they were
-the worst path, 211 ps short.
+1,739 ps by 205 ps on the full-size build, from the node kind register to
+the node table's write line. Next come the allocator's free cell count
+(199 ps short, from the drain index of line writer 2) and the queue
+counters of forwarding port 3 (191 ps short). On the place-and-route build
+the worst path is 61 ps short, from the ingress arbiter's grant to the
+parser's supervision address check. An earlier synthesis of the tree with
+DR-53 but without the relearn rule had the allocator counts off the 20
+worst endpoints and its worst path 133 ps short, so the allocator count
+result of DR-53 did not hold in this run. Before DR-53 the 17 worst
+endpoints were the allocator's counts, 486 ps short.
 The unit layout of the buffer manager at 64 KiB meets WC setup with
 18.9 ps to spare (``make pnr``, see Unit layouts), but the allocator counts
 at full size have not been laid out.
@@ -2426,8 +2424,9 @@ Implementation
   which a changed interval is taken up.
 - On both builds the core clock passes synthesis only by the synthesis
   estimate of the layout (``make synth`` and ``make synth-pnr``). Timed with
-  ideal clocks and wires by fan-out alone the worst paths miss, by 133 ps
-  on the full-size build at the forwarding port 2 queue counters, so a
+  ideal clocks and wires by fan-out alone the worst paths miss, by 205 ps
+  on the full-size build into the node table's write line, with the
+  allocator's free cell count 199 ps short, so a
   layout of the whole block may still miss 1,739 ps.
 - The routed equivalence proofs start from power-up, and ``make eq-reset``
   fails. Every register without reset of the ingress and editor units is a
@@ -2458,6 +2457,6 @@ and every planted fault runs in CI. These stand against it:
   does the same for the rest of the tick (20 in ``top_ecc_table``)
 - the register takes a ``DROP_FORGET`` above the 15,872 ticks that the
   relearn rule needs
-- by the ideal-clock count the full-size build misses 1,739 ps by 133 ps
-  at the forwarding port 2 queue counters, and ``make eq-reset`` gives no
-  pass
+- by the ideal-clock count the full-size build misses 1,739 ps by 205 ps
+  into the node table's write line and by 199 ps at the allocator's free
+  cell count, and ``make eq-reset`` gives no pass
