@@ -2113,7 +2113,7 @@ to 20), each confined to its own cores.
      - 203 tests
    * - ``make coverage``
      - 1,979 s
-     - CI2_COVERAGE
+     - 4,249 s
      - 7,730 CPU seconds on six cores
    * - ``make formal``
      - 1,316 s
@@ -2121,11 +2121,11 @@ to 20), each confined to its own cores.
      - beside ``make coverage``, one solver process
    * - ``make mutants-ci``
      - 470 s
-     - CI2_MUTANTS
+     - 627 s
      - 1,506 CPU seconds in the rows on six cores
    * - Whole ``.ci/run``
      - 3,328 s (55.5 min)
-     - CI2_TOTAL
+     - 7,623 s (127.1 min)
      - 14,422 CPU seconds on six cores
 
 The six-core run is of this tree before the proof jobs' limit was raised
