@@ -177,6 +177,29 @@ module bnl_mgmt_cfg
     end
   end
 
+  // DROP_FORGET LIMIT
+  // The write is staged for one cycle so that the compare against the limit
+  // sits between two registers, not behind the byte merge. The shadow then
+  // lags the write by a cycle, which the request engine never shows, because
+  // its next access looks up the register three cycles after the write at the
+  // earliest and a commit comes a cycle later still.
+  logic drop_forget_write;
+  coarse_t drop_forget_written;
+  coarse_t drop_forget_limited;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      drop_forget_write   <= 1'b0;
+      drop_forget_written <= '0;
+    end else begin
+      drop_forget_write <= write && word == RegDropForget[AxilAddrW-1:2];
+      if (write) drop_forget_written <= write_data[CoarseW-1:0];
+    end
+  end
+
+  assign drop_forget_limited = (drop_forget_written > DropForgetMax) ? DropForgetMax
+                                                                     : drop_forget_written;
+
   // SHADOW WRITE AND COMMIT
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -241,7 +264,6 @@ module bnl_mgmt_cfg
               shadow.host_promiscuous <= write_data[3];
             end
             RegSeqWindow[AxilAddrW-1:2]: shadow.seq_window <= write_data[SeqW-1:0];
-            RegDropForget[AxilAddrW-1:2]: shadow.drop_forget <= write_data[CoarseW-1:0];
             RegNodeForget[AxilAddrW-1:2]: shadow.node_forget <= write_data[CoarseW-1:0];
             RegProxyForget[AxilAddrW-1:2]: shadow.proxy_forget <= write_data[CoarseW-1:0];
             RegLifeCheck[AxilAddrW-1:2]: shadow.life_check <= write_data[CoarseW-1:0];
@@ -259,6 +281,8 @@ module bnl_mgmt_cfg
           endcase
         end
       end
+
+      if (drop_forget_write) shadow.drop_forget <= drop_forget_limited;
     end
   end
 

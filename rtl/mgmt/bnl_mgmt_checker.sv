@@ -45,7 +45,13 @@ module bnl_mgmt_checker
     input rx_word_t host_rx_word,
     input logic     host_tx_valid,
     input logic     host_tx_ready,
-    input tx_word_t host_tx_word
+    input tx_word_t host_tx_word,
+
+    // CONFIGURATION
+    input logic    cfg_write,
+    input logic    cfg_commit,
+    input coarse_t drop_forget_held,
+    input coarse_t drop_forget_active
 );
 
   function automatic logic keep_contiguous(input logic [DataBytes-1:0] keep);
@@ -187,5 +193,16 @@ module bnl_mgmt_checker
       host_tx_valid && !host_tx_ready |=> host_tx_valid && $stable(
       host_tx_word
   ));
+
+  // CONFIGURATION
+  drop_forget_held_limit :
+  assert property (@(posedge clk) disable iff (rst) drop_forget_held <= DropForgetMax);
+
+  drop_forget_active_limit :
+  assert property (@(posedge clk) disable iff (rst) drop_forget_active <= DropForgetMax);
+
+  // A DROP_FORGET write reaches the shadow a cycle late.
+  commit_apart_from_write :
+  assert property (@(posedge clk) disable iff (rst) cfg_write |=> !cfg_commit);
 
 endmodule

@@ -445,6 +445,11 @@ package bnl_pkg;
     logic [AddendW-1:0] time_addend;
   } cfg_t;
 
+  // A written DROP_FORGET above this is held as this. A longer forget time
+  // lets a node's drop entries outlive its held learn time, which can then
+  // wrap onto them.
+  localparam coarse_t DropForgetMax = 16'd15872;
+
   // HOST STREAM SIDEBANDS
   localparam int HostInUserW = NumPorts;  // destination mask on the first beat
   localparam int HostOutUserW = 4;  // {trailer_valid, error, source port}
