@@ -974,7 +974,8 @@ lookup. This holds while the network keeps to these limits:
   A node sending 64-byte frames at full rate wraps every 4.4 ms, so the limit
   is 1.1 s.
 - ``DROP_FORGET`` is at most 15,872 ticks (1.04 s), so that the entries of
-  an earlier node entry have aged out before a learn time is held back.
+  an earlier node entry have aged out before a learn time is held back. The
+  register holds a larger written value as 15,872, and a commit takes that.
 - A node restarts its sequence only after its entries have aged out, so no
   copy of a frame from before the restart is still on its way. Such a late
   copy can be numbered a wrap apart from its first copy and delivered twice.

@@ -133,7 +133,7 @@ Register map
      - ``DROP_FORGET``
      - RW, shadowed
      - Bits 15:0, drop-table forget time in 65.536 µs ticks. Reset 6,104
-       (400 ms).
+       (400 ms). A value above 15,872 is held and read back as 15,872.
    * - 0x05C
      - ``NODE_FORGET``
      - RW, shadowed
