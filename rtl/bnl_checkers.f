@@ -1,3 +1,4 @@
+-f rtl/common/common_checkers.f
 -f rtl/port/port_checkers.f
 -f rtl/ingress/ingress_checkers.f
 -f rtl/bufmgr/bufmgr_checkers.f

@@ -21,5 +21,6 @@ rtl/if/bnl_inject_if.sv
 rtl/if/bnl_sup_if.sv
 -f rtl/common/common.f
 -f rtl/bufmgr/bufmgr.f
+-f rtl/common/common_checkers.f
 -f rtl/bufmgr/bufmgr_checkers.f
 dv/bufmgr/bnl_bufmgr_tb.sv

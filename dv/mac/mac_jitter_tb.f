@@ -11,6 +11,7 @@ rtl/cdc/bnl_cdc_regfile.sv
 rtl/cdc/bnl_cdc_fifo.sv
 -f rtl/mac/mac.f
 rtl/port/bnl_port.sv
+-f rtl/common/common_checkers.f
 -f rtl/port/port_checkers.f
 +incdir+dv/mac
 dv/mac/bnl_mac_tb_pkg.sv

@@ -4,6 +4,7 @@ rtl/if/bnl_tx_if.sv
 rtl/if/bnl_stat_if.sv
 rtl/if/bnl_port_ctl_if.sv
 -f rtl/port/port.f
+-f rtl/common/common_checkers.f
 -f rtl/port/port_checkers.f
 +incdir+dv/mac
 dv/mac/bnl_mac_tb_pkg.sv

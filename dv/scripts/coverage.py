@@ -37,7 +37,7 @@ LARGE_FILE = 4_000_000
 
 # Line and branch points are placed only in the design. Testbench and checker
 # files keep their cover points and covergroups.
-UNCOUNTED = ["dv/*", "rtl/*_checker.sv", "rtl/*_bind.sv"]
+UNCOUNTED = ["dv/*", "rtl/*_checker.sv", "rtl/*_bind.sv", "rtl/common/bnl_reset_seen.sv"]
 
 
 # LISTS

@@ -9,5 +9,6 @@ rtl/if/bnl_table_if.sv
 rtl/if/bnl_inject_if.sv
 -f rtl/common/common.f
 -f rtl/tables/tables.f
+-f rtl/common/common_checkers.f
 -f rtl/tables/tables_checkers.f
 dv/tables/bnl_decide_tb.sv

@@ -6,6 +6,7 @@ rtl/if/bnl_port_ctl_if.sv
 rtl/if/bnl_cfg_if.sv
 rtl/if/bnl_time_if.sv
 -f rtl/port/port.f
+-f rtl/common/common_checkers.f
 -f rtl/port/port_checkers.f
 -f rtl/tsu/tsu.f
 -f rtl/tsu/tsu_checkers.f

@@ -1,0 +1,1 @@
+rtl/common/bnl_reset_seen.sv
