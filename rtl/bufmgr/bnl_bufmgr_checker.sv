@@ -81,6 +81,14 @@ module bnl_bufmgr_checker
     input logic        [      NumPorts-1:0]               rd_last
 );
 
+  logic checks_on;
+
+  bnl_reset_seen u_reset_seen (
+      .clk      (clk),
+      .rst      (rst),
+      .checks_on(checks_on)
+  );
+
   logic [NumCells-1:0] any_owed;
   logic [NumCells-1:0] committed_cells;
 
@@ -95,15 +103,17 @@ module bnl_bufmgr_checker
 
   // CONSERVATION
   a_conservation :
-  assert property (@(posedge clk) disable iff (rst) int'(free_cells) + int'(alloc_cells) == NumCells);
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
+      int'(free_cells) + int'(alloc_cells) == NumCells);
 
   a_free_count :
-  assert property (@(posedge clk) disable iff (rst) int'(free_cells) == $countones(
+  assert property (@(posedge clk) disable iff (rst || !checks_on) int'(free_cells) == $countones(
       free_map
   ) + int'(prefetched));
 
   a_free_committed_disjoint :
-  assert property (@(posedge clk) disable iff (rst) (free_map & uncommitted_map) == '0);
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
+      (free_map & uncommitted_map) == '0);
 
   // PREFETCHED CELLS
   logic [NumCells-1:0] prefetch_map;
@@ -121,63 +131,65 @@ module bnl_bufmgr_checker
   end
 
   a_prefetch_room :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       int'(prefetched) + int'(finder_selected) <= FifoDepth);
 
   // Every cell neither free nor prefetched is held by a writer or a frame.
   a_alloc_count :
-  assert property (@(posedge clk) disable iff (rst) int'(alloc_cells) == $countones(
+  assert property (@(posedge clk) disable iff (rst || !checks_on) int'(alloc_cells) == $countones(
       ~free_map & ~prefetch_map
   ));
 
   a_prefetch_cells :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       !prefetch_repeated && (prefetch_map & (free_map | ~uncommitted_map)) == '0);
 
   // ALLOCATION AND FREEING
   a_pick_free_cell :
-  assert property (@(posedge clk) disable iff (rst) (picked_now & ~free_map) == '0);
+  assert property (@(posedge clk) disable iff (rst || !checks_on) (picked_now & ~free_map) == '0);
 
   a_no_double_free :
-  assert property (@(posedge clk) disable iff (rst) (returned_now & free_map) == '0);
+  assert property (@(posedge clk) disable iff (rst || !checks_on) (returned_now & free_map) == '0);
 
   a_drop_frees_uncommitted :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       drop_valid |-> (returned_now & ~uncommitted_map) == '0);
 
   a_release_frees_committed :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       !drop_valid |-> (returned_now & uncommitted_map) == '0);
 
   a_release_not_owed :
-  assert property (@(posedge clk) disable iff (rst) (returned_now & any_owed) == '0);
+  assert property (@(posedge clk) disable iff (rst || !checks_on) (returned_now & any_owed) == '0);
 
   a_reclaim_orphans_only :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       reclaim_valid |-> (reclaim_map & (free_map | uncommitted_map | live_map | mark_map)) == '0);
 
   a_reclaim_after_marks :
-  assert property (@(posedge clk) disable iff (rst) audit_reclaiming |-> audit_outstanding == '0);
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
+      audit_reclaiming |-> audit_outstanding == '0);
 
   // LEAK AUDIT
   // Reads are in flight only while the walk runs or drains, and a sweep that met
   // an unreadable live descriptor never reclaims.
   a_audit_idle :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       !audit_walking && !audit_draining |-> audit_outstanding == '0);
 
   a_audit_request :
-  assert property (@(posedge clk) disable iff (rst) audit_request |-> audit_walking);
+  assert property (@(posedge clk) disable iff (rst || !checks_on) audit_request |-> audit_walking);
 
   a_reclaim_untainted :
-  assert property (@(posedge clk) disable iff (rst) audit_reclaiming |-> !audit_tainted);
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
+      audit_reclaiming |-> !audit_tainted);
 
   a_reclaim_in_sweep :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       audit_found || reclaim_valid |-> audit_reclaiming);
 
   a_reclaim_count :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       reclaim_valid |-> int'(reclaim_count) == $countones(
       reclaim_bits
   ) && reclaim_bits != '0);
@@ -215,7 +227,7 @@ module bnl_bufmgr_checker
   end
 
   a_sweep_spacing :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       audit_sweeping && !sweeping_last && interval_steady |->
       wait_cycles == (sweep_seen ? {1'b0, interval_last} + 1'b1 : 33'd1));
 
@@ -246,7 +258,8 @@ module bnl_bufmgr_checker
   end
 
   a_live_frames_marked :
-  assert property (@(posedge clk) disable iff (rst) audit_reclaiming |-> !live_cell_unmarked);
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
+      audit_reclaiming |-> !live_cell_unmarked);
 
   // LIVE FRAMES
   // Nothing frees a cell of a live frame but that frame's own release. The cells
@@ -271,15 +284,15 @@ module bnl_bufmgr_checker
   end
 
   a_live_cells_allocated :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       live_frames_checked |-> (live_cells & (free_map | uncommitted_map)) == '0);
 
   a_release_spares_live :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       !drop_valid |-> (returned_now & live_cells) == '0);
 
   a_reclaim_spares_live :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       reclaim_valid |-> (reclaim_map & live_cells) == '0);
 
   // RELEASE PIPELINE
@@ -304,16 +317,16 @@ module bnl_bufmgr_checker
   end
 
   a_release_room :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       int'(release_outstanding) + int'(release_cells_count) <= FifoDepth);
 
   a_release_handles :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       !release_repeated && (release_map & (~releasing_map | pending_map)) == '0);
 
   // OWED MASKS
   a_commit_uncommitted :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       stage_valid |-> uncommitted_map[stage_handle] && !live_map[stage_handle]
       && (committed_cells & ~uncommitted_map) == '0 && committed_cells[stage_handle]);
 
@@ -321,7 +334,7 @@ module bnl_bufmgr_checker
   // masks' request stage.
   for (genvar p = 0; p < NumPorts; p++) begin : g_owed
     a_owed_set_at_commit :
-    assert property (@(posedge clk) disable iff (rst) (owed_map[p] & ~$past(
+    assert property (@(posedge clk) disable iff (rst || !checks_on) (owed_map[p] & ~$past(
         owed_map[p]
     )) == '0 || ($past(
         stage_valid, 2
@@ -338,31 +351,31 @@ module bnl_bufmgr_checker
   // port, so a clear of a bit that is already clear means a lost claim.
   for (genvar p = 0; p < NumPorts; p++) begin : g_clear
     a_reader_clears_owed_bit :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !checks_on)
         reader_clear_valid[p] |-> owed_map[p][reader_clear_handle[p]]);
 
     a_flush_clears_owed_bit :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !checks_on)
         flush_clear_valid[p] |-> owed_map[p][flush_clear_handle[p]]);
 
     a_one_clear_per_handle :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !checks_on)
         !(reader_clear_valid[p] && flush_clear_valid[p]
           && reader_clear_handle[p] == flush_clear_handle[p]));
   end
 
   a_releasing_not_owed :
-  assert property (@(posedge clk) disable iff (rst) (releasing_map & any_owed) == '0);
+  assert property (@(posedge clk) disable iff (rst || !checks_on) (releasing_map & any_owed) == '0);
 
   // HANDSHAKES
   a_rec_stable :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       rec_valid && !rec_ready |=> rec_valid && $stable(
       rec_payload
   ));
 
   a_enq_stable :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       enq_valid && !enq_ready |=> enq_valid && $stable(
       enq_payload
   ));
@@ -372,11 +385,12 @@ module bnl_bufmgr_checker
   always_ff @(posedge clk) room_before <= wr_room;
 
   a_wr_room :
-  assert property (@(posedge clk) disable iff (rst) wr_valid |-> room_before[wr_source]);
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
+      wr_valid |-> room_before[wr_source]);
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_rd
     a_rd_stable :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !checks_on)
         rd_valid[p] && !rd_ready[p]
         |=> rd_valid[p] && $stable(
         rd_data[p]
@@ -387,7 +401,7 @@ module bnl_bufmgr_checker
 
   // COVER POINTS
   c_two_ports_clear_one_handle :
-  cover property (@(posedge clk) disable iff (rst)
+  cover property (@(posedge clk) disable iff (rst || !checks_on)
       reader_clear_valid[0] && reader_clear_valid[1]
       && reader_clear_handle[0] == reader_clear_handle[1]
       || reader_clear_valid[0] ##1 reader_clear_valid[1]
@@ -396,18 +410,19 @@ module bnl_bufmgr_checker
   ));
 
   c_several_masks_empty :
-  cover property (@(posedge clk) disable iff (rst) $countones(emptied) > 1);
+  cover property (@(posedge clk) disable iff (rst || !checks_on) $countones(emptied) > 1);
 
   c_recovery_keeps_handles :
-  cover property (@(posedge clk) disable iff (rst) recover_clearing && recover_keep != '0);
+  cover property (@(posedge clk) disable iff (rst || !checks_on)
+      recover_clearing && recover_keep != '0);
 
   c_frame_without_cell :
-  cover property (@(posedge clk) disable iff (rst) starve_drop);
+  cover property (@(posedge clk) disable iff (rst || !checks_on) starve_drop);
 
   c_poisoned_handle_dropped :
-  cover property (@(posedge clk) disable iff (rst) poison_drop);
+  cover property (@(posedge clk) disable iff (rst || !checks_on) poison_drop);
 
   c_orphans_reclaimed :
-  cover property (@(posedge clk) disable iff (rst) reclaim_valid);
+  cover property (@(posedge clk) disable iff (rst || !checks_on) reclaim_valid);
 
 endmodule

@@ -20,19 +20,18 @@ module bnl_bufmgr_desc_checker
     input logic  fix_full
 );
 
+  logic checks_on;
+
+  bnl_reset_seen u_reset_seen (
+      .clk      (clk),
+      .rst      (rst),
+      .checks_on(checks_on)
+  );
+
   // LAST DESCRIPTOR WRITTEN PER HANDLE
-  desc_t                committed  [NumCells];
+  desc_t                committed[NumCells];
   logic  [NumCells-1:0] written;
   logic  [NumCells-1:0] counted;
-  logic                 reset_seen;
-
-  // The unit takes a registered copy of the reset, which holds any value before
-  // the first clock edge, so the checks start once that copy has been seen high.
-  initial reset_seen = 1'b0;
-
-  always_ff @(posedge clk) begin
-    if (rst) reset_seen <= 1'b1;
-  end
 
   // A random start leaves words in the RAM that no commit wrote, and a corrected
   // one of those is written back as read, so only written handles are compared.
@@ -61,34 +60,37 @@ module bnl_bufmgr_desc_checker
   // A write-back carries the descriptor that the commit last wrote for its handle,
   // so it never brings back an older frame's descriptor over a newer one.
   a_fix_is_current :
-  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       fix_issue && written[fix_handle] |-> fix_desc == committed[fix_handle]);
 
   a_fix_after_commit_write :
-  assert property (@(posedge clk) disable iff (rst || !reset_seen) fix_issue |-> !write_valid);
+  assert property (@(posedge clk) disable iff (rst || !checks_on) fix_issue |-> !write_valid);
 
   a_fix_room :
-  assert property (@(posedge clk) disable iff (rst || !reset_seen) fix_load |-> !fix_full);
+  assert property (@(posedge clk) disable iff (rst || !checks_on) fix_load |-> !fix_full);
 
   a_reads_wait_for_fix :
-  assert property (@(posedge clk) disable iff (rst || !reset_seen) fix_valid |-> !grant_valid);
+  assert property (@(posedge clk) disable iff (rst || !checks_on) fix_valid |-> !grant_valid);
 
   // A counted correction stays queued until it is written back, so its handle is
   // not counted again until the commit writes it anew.
   a_corrected_once :
-  assert property (@(posedge clk) disable iff (rst || !reset_seen) corrected |-> !counted[resp_handle]);
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
+      corrected |-> !counted[resp_handle]);
 
   // COVER POINTS
   c_fix_written :
-  cover property (@(posedge clk) disable iff (rst) fix_issue);
+  cover property (@(posedge clk) disable iff (rst || !checks_on) fix_issue);
 
   c_fix_waits :
-  cover property (@(posedge clk) disable iff (rst) fix_valid && write_valid);
+  cover property (@(posedge clk) disable iff (rst || !checks_on) fix_valid && write_valid);
 
   c_stale_correction :
-  cover property (@(posedge clk) disable iff (rst) resp_valid && corrected && stale_now);
+  cover property (@(posedge clk) disable iff (rst || !checks_on)
+      resp_valid && corrected && stale_now);
 
   c_fix_second :
-  cover property (@(posedge clk) disable iff (rst) fix_load && fix_valid && !fix_issue);
+  cover property (@(posedge clk) disable iff (rst || !checks_on)
+      fix_load && fix_valid && !fix_issue);
 
 endmodule

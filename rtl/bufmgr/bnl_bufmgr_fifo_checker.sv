@@ -16,24 +16,22 @@ module bnl_bufmgr_fifo_checker #(
     input logic [CountW-1:0] count
 );
 
-  // The FIFOs take a registered copy of the reset, which holds any value before
-  // the first clock edge, so the checks start once that copy has been seen high.
-  logic reset_seen;
+  logic checks_on;
 
-  initial reset_seen = 1'b0;
-
-  always_ff @(posedge clk) begin
-    if (rst) reset_seen <= 1'b1;
-  end
+  bnl_reset_seen u_reset_seen (
+      .clk      (clk),
+      .rst      (rst),
+      .checks_on(checks_on)
+  );
 
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (rst || clear || !reset_seen) push && full |-> pop);
+  assert property (@(posedge clk) disable iff (rst || !checks_on || clear) push && full |-> pop);
 
   a_no_underflow :
-  assert property (@(posedge clk) disable iff (rst || clear || !reset_seen) pop |-> !empty);
+  assert property (@(posedge clk) disable iff (rst || !checks_on || clear) pop |-> !empty);
 
   a_pointers :
-  assert property (@(posedge clk) disable iff (rst || clear || !reset_seen)
+  assert property (@(posedge clk) disable iff (rst || !checks_on || clear)
       int'(count) <= Depth && int'(write_ptr) == (int'(read_ptr) + int'(count)) % Depth);
 
 endmodule
