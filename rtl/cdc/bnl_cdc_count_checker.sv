@@ -7,6 +7,14 @@ module bnl_cdc_count_checker #(
     input logic [Width-1:0] dst_count
 );
 
+  logic checks_on;
+
+  bnl_reset_seen u_reset_seen (
+      .clk      (dst_clk),
+      .rst      (dst_rst),
+      .checks_on(checks_on)
+  );
+
   // The source clock is slower, so each destination cycle sees the count step by at most
   // one. A source reset brings it back to zero, and a destination reset lets the first
   // values through the synchronizer before the rule applies.
@@ -23,7 +31,8 @@ module bnl_cdc_count_checker #(
   end
 
   a_count_step :
-  assert property (@(posedge dst_clk) disable iff (dst_rst || settling != '0) dst_count == $past(
+  assert property (@(posedge dst_clk) disable iff (dst_rst || !checks_on || settling != '0)
+      dst_count == $past(
       dst_count
   ) || dst_count == Width'($past(
       dst_count

@@ -12,24 +12,33 @@ module bnl_mac_rx_checker
     input logic                  fifo_active
 );
 
+  logic checks_on;
+
+  bnl_reset_seen u_reset_seen (
+      .clk      (clk),
+      .rst      (rst),
+      .checks_on(checks_on)
+  );
+
   // FIFO WRITES
   a_write_fits :
-  assert property (@(posedge clk) disable iff (rst) fifo_valid && fifo_active |-> fifo_space != '0);
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
+      fifo_valid && fifo_active |-> fifo_space != '0);
 
   a_reserve_kept :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       fifo_valid && fifo_active && !fifo_word.last |-> fifo_space >= SpaceW'(2));
 
   a_error_on_last :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       fifo_valid && fifo_word.error |-> fifo_word.last);
 
   a_full_middle_words :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       fifo_valid && !fifo_word.last |-> fifo_word.bytes == BytesW'(DataBytes));
 
   a_byte_count :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       fifo_valid |-> fifo_word.bytes != '0 && fifo_word.bytes <= BytesW'(DataBytes));
 
   // FRAME STRUCTURE
@@ -46,15 +55,15 @@ module bnl_mac_rx_checker
   end
 
   a_first_opens :
-  assert property (@(posedge clk) disable iff (rst || !fifo_active)
+  assert property (@(posedge clk) disable iff (rst || !checks_on || !fifo_active)
       fifo_valid |-> fifo_word.first == !in_frame);
 
   a_good_frame_length :
-  assert property (@(posedge clk) disable iff (rst || !fifo_active)
+  assert property (@(posedge clk) disable iff (rst || !checks_on || !fifo_active)
       fifo_valid && fifo_word.first |-> !fifo_word.last);
 
   c_overflow_marker :
-  cover property (@(posedge clk) disable iff (rst)
+  cover property (@(posedge clk) disable iff (rst || !checks_on)
       fifo_valid && fifo_word.error && fifo_space == SpaceW'(1));
 
 endmodule

@@ -17,22 +17,30 @@ module bnl_mac_tx_checker
     input logic [     XgmiiCtlW-1:0] xgmii_txc
 );
 
+  logic checks_on;
+
+  bnl_reset_seen u_reset_seen (
+      .clk      (clk),
+      .rst      (rst),
+      .checks_on(checks_on)
+  );
+
   // PREFETCH
   a_prefetch_bound :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       prefetch_count <= PrefetchCountW'(PrefetchDepth) && prefetch_lasts <= prefetch_count);
 
   a_no_pop_empty :
-  assert property (@(posedge clk) disable iff (rst) pop |-> prefetch_count != '0);
+  assert property (@(posedge clk) disable iff (rst || !checks_on) pop |-> prefetch_count != '0);
 
   a_push_ready :
-  assert property (@(posedge clk) disable iff (rst) push |-> fifo_ready);
+  assert property (@(posedge clk) disable iff (rst || !checks_on) push |-> fifo_ready);
 
   // WIRE
   for (genvar lane = 0; lane < DataBytes; lane++) begin : g_lane
     if (lane != 0 && lane != 4) begin : g_no_start
       a_start_lane :
-      assert property (@(posedge clk) disable iff (rst)
+      assert property (@(posedge clk) disable iff (rst || !checks_on)
           !(xgmii_txc[lane] && xgmii_txd[8*lane+:8] == XgmiiStart));
     end
   end
@@ -55,7 +63,7 @@ module bnl_mac_tx_checker
   end
 
   a_no_idle_in_frame :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       in_frame && xgmii_txc[0] |-> xgmii_txd[7:0] == XgmiiTerminate);
 
 endmodule

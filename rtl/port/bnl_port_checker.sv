@@ -12,25 +12,37 @@ module bnl_port_checker
     input logic     tx_ready
 );
 
+  logic checks_on;
+
+  bnl_reset_seen u_reset_seen (
+      .clk      (clk_core),
+      .rst      (rst_core),
+      .checks_on(checks_on)
+  );
+
   a_rx_hold :
-  assert property (@(posedge clk_core) disable iff (rst_core || !port_ready)
+  assert property (@(posedge clk_core) disable iff (rst_core || !checks_on || !port_ready)
       rx_valid && !rx_ready |=> !port_ready || rx_valid && $stable(
       rx_word
   ));
 
   a_rx_only_ready :
-  assert property (@(posedge clk_core) disable iff (rst_core) rx_valid |-> port_ready);
+  assert property (@(posedge clk_core) disable iff (rst_core || !checks_on)
+      rx_valid |-> port_ready);
 
   a_tx_only_ready :
-  assert property (@(posedge clk_core) disable iff (rst_core) tx_ready |-> port_ready);
+  assert property (@(posedge clk_core) disable iff (rst_core || !checks_on)
+      tx_ready |-> port_ready);
 
-  // Registers take the reset at its first edge, so the rule holds from the second cycle.
-  // A sequence marks that cycle, because $past at the first edge returns the sampling
-  // register's initial value, which a random start may set.
+  // Registers take the reset at its first edge, so the rule holds from the second cycle of
+  // each reset. A sequence marks that cycle, because $past at the first edge returns the
+  // sampling register's initial value, which a random start may set.
   a_nothing_in_reset :
-  assert property (@(posedge clk_core) rst_core ##1 rst_core |-> !rx_valid && !tx_ready);
+  assert property (@(posedge clk_core) disable iff (!checks_on)
+      rst_core ##1 rst_core |-> !rx_valid && !tx_ready);
 
   c_tx_taken_first_cycle :
-  cover property (@(posedge clk_core) !port_ready ##1 port_ready && tx_valid && tx_ready);
+  cover property (@(posedge clk_core) disable iff (!checks_on)
+      !port_ready ##1 port_ready && tx_valid && tx_ready);
 
 endmodule
