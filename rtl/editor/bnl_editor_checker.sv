@@ -14,6 +14,14 @@ module bnl_editor_checker
     input tx_word_t tx_word
 );
 
+  logic checks_on;
+
+  bnl_reset_seen u_reset_seen (
+      .clk      (clk),
+      .rst      (rst),
+      .checks_on(checks_on)
+  );
+
   localparam int MinOutBytes = (PortIndex < NumLans) ? MinStoredBytes + TrailerBytes : MinStoredBytes;
 
   logic tx_fire;
@@ -49,16 +57,18 @@ module bnl_editor_checker
 
   // READER SIDE
   a_rd_drained_when_down :
-  assert property (@(posedge clk) disable iff (rst) !link_up && !rst |-> rd_ready)
+  assert property (@(posedge clk) disable iff (rst || !checks_on) !link_up && !rst |-> rd_ready)
   else $error("port %0d: reader held while the link is down", PortIndex);
 
   a_rd_held :
-  assert property (@(posedge clk) disable iff (rst) rd_valid && !rd_ready |=> rd_valid)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
+      rd_valid && !rd_ready |=> rd_valid)
   else $error("port %0d: reader withdrew a word before it was taken", PortIndex);
 
   // PORT SIDE
   a_tx_stable :
-  assert property (@(posedge clk) disable iff (rst) tx_valid && !tx_ready |=> (tx_valid && $stable(
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
+      tx_valid && !tx_ready |=> (tx_valid && $stable(
       tx_word
   )) || $changed(
       link_up
@@ -66,34 +76,37 @@ module bnl_editor_checker
   else $error("port %0d: word changed before it was taken", PortIndex);
 
   a_tx_known :
-  assert property (@(posedge clk) disable iff (rst) tx_valid |-> !$isunknown(tx_word))
+  assert property (@(posedge clk) disable iff (rst || !checks_on) tx_valid |-> !$isunknown(tx_word))
   else $error("port %0d: unknown output word", PortIndex);
 
   a_first_outside :
-  assert property (@(posedge clk) disable iff (rst) tx_fire && tx_word.first |-> !in_frame)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
+      tx_fire && tx_word.first |-> !in_frame)
   else $error("port %0d: frame started inside a frame", PortIndex);
 
   a_rest_inside :
-  assert property (@(posedge clk) disable iff (rst) tx_fire && !tx_word.first |-> in_frame)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
+      tx_fire && !tx_word.first |-> in_frame)
   else $error("port %0d: word outside a frame", PortIndex);
 
   a_byte_count :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       tx_valid |-> tx_word.bytes >= BytesW'(1) && tx_word.bytes <= BytesW'(DataBytes)
       && (tx_word.last || tx_word.bytes == BytesW'(DataBytes)))
   else $error("port %0d: byte count %0d", PortIndex, tx_word.bytes);
 
   a_error_last :
-  assert property (@(posedge clk) disable iff (rst) tx_valid && tx_word.error |-> tx_word.last)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
+      tx_valid && tx_word.error |-> tx_word.last)
   else $error("port %0d: error flag before the last word", PortIndex);
 
   a_ptp_first :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       tx_valid && tx_word.ptp_update |-> tx_word.first && PortIndex < NumXgmii)
   else $error("port %0d: PTP update flag misplaced", PortIndex);
 
   a_min_length :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       tx_fire && tx_word.last && !tx_word.error |->
       (tx_word.first ? int'(tx_word.bytes) : frame_bytes + int'(tx_word.bytes)) >= MinOutBytes)
   else $error("port %0d: frame shorter than %0d bytes", PortIndex, MinOutBytes);

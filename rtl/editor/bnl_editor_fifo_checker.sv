@@ -13,20 +13,29 @@ module bnl_editor_fifo_checker #(
     input logic [CountW-1:0] count
 );
 
+  logic checks_on;
+
+  bnl_reset_seen u_reset_seen (
+      .clk      (clk),
+      .rst      (rst),
+      .checks_on(checks_on)
+  );
+
   a_count_range :
-  assert property (@(posedge clk) disable iff (rst) int'(count) <= Depth)
+  assert property (@(posedge clk) disable iff (rst || !checks_on) int'(count) <= Depth)
   else $error("FIFO holds %0d entries, depth %0d", count, Depth);
 
   a_valid_count :
-  assert property (@(posedge clk) disable iff (rst) out_valid == (count != '0))
+  assert property (@(posedge clk) disable iff (rst || !checks_on) out_valid == (count != '0))
   else $error("FIFO output valid disagrees with its count");
 
   a_full_refuses :
-  assert property (@(posedge clk) disable iff (rst) int'(count) == Depth |-> !in_ready)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
+      int'(count) == Depth |-> !in_ready)
   else $error("full FIFO shows ready");
 
   a_count_step :
-  assert property (@(posedge clk) disable iff (rst || clear) ##1 !$past(
+  assert property (@(posedge clk) disable iff (rst || !checks_on || clear) ##1 !$past(
       clear
   ) |-> count == $past(
       count

@@ -21,6 +21,14 @@ module bnl_fwd_queue_checker
     input logic                         recover_now
 );
 
+  logic checks_on;
+
+  bnl_reset_seen u_reset_seen (
+      .clk      (clk),
+      .rst      (rst),
+      .checks_on(checks_on)
+  );
+
   // SHADOW OF THE HANDLES IN THE LISTS
   logic [NumCells-1:0] listed;
 
@@ -34,12 +42,12 @@ module bnl_fwd_queue_checker
   end
 
   a_link_once :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       enq_link |-> !listed[enq_handle] && !(offer_valid && offer_handle == enq_handle))
   else $error("handle %0d linked twice into one port", enq_handle);
 
   a_pop_listed :
-  assert property (@(posedge clk) disable iff (rst) pop |-> listed[pop_handle])
+  assert property (@(posedge clk) disable iff (rst || !checks_on) pop |-> listed[pop_handle])
   else $error("popped handle %0d is not in the lists", pop_handle);
 
   // FRAME COUNTS
@@ -51,14 +59,15 @@ module bnl_fwd_queue_checker
   end
 
   a_port_frames :
-  assert property (@(posedge clk) disable iff (rst) total_frames == (CellCountW + 4)'(port_frames))
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
+      total_frames == (CellCountW + 4)'(port_frames))
   else
     $error(
         "port frame count %0d differs from the lists and offer (%0d)", port_frames, total_frames
     );
 
   a_listed_count :
-  assert property (@(posedge clk) disable iff (rst) $countones(
+  assert property (@(posedge clk) disable iff (rst || !checks_on) $countones(
       listed
   ) == int'(total_frames) - int'(offer_valid))
   else
@@ -72,30 +81,32 @@ module bnl_fwd_queue_checker
 
   for (genvar c = 0; c < NumClasses; c++) begin : g_class
     a_nonempty :
-    assert property (@(posedge clk) disable iff (rst) nonempty[c] == (count[c] != '0))
+    assert property (@(posedge clk) disable iff (rst || !checks_on) nonempty[c] == (count[c] != '0))
     else $error("class %0d: empty flag disagrees with count %0d", c, count[c]);
 
     a_head_counted :
-    assert property (@(posedge clk) disable iff (rst) head_ready[c] |-> count[c] != '0)
+    assert property (@(posedge clk) disable iff (rst || !checks_on)
+        head_ready[c] |-> count[c] != '0)
     else $error("class %0d: head shown with an empty list", c);
 
     a_single_frame :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !checks_on)
         head_ready[c] && count[c] == cell_count_t'(1) |-> head[c] == tail[c])
     else $error("class %0d: one frame but head and tail differ", c);
 
     // A next pointer comes back from the RAM four cycles after the pop.
     a_head_progress :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !checks_on)
         nonempty[c] && !head_ready[c] |-> ##[1:4] (head_ready[c] || !nonempty[c]))
     else $error("class %0d: head not known four cycles after a pop", c);
 
     a_head_listed :
-    assert property (@(posedge clk) disable iff (rst) head_ready[c] |-> listed[head[c]])
+    assert property (@(posedge clk) disable iff (rst || !checks_on)
+        head_ready[c] |-> listed[head[c]])
     else $error("class %0d: head %0d is not in the lists", c, head[c]);
 
     a_cells_bound :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !checks_on)
         queued_cells[c] <= occupancy[c] && count[c] <= queued_cells[c])
     else
       $error(
@@ -107,7 +118,7 @@ module bnl_fwd_queue_checker
       );
 
     a_occupancy_range :
-    assert property (@(posedge clk) disable iff (rst) int'(occupancy[c]) <= NumCells)
+    assert property (@(posedge clk) disable iff (rst || !checks_on) int'(occupancy[c]) <= NumCells)
     else $error("class %0d: admitted cells %0d exceed the buffer", c, occupancy[c]);
   end
 

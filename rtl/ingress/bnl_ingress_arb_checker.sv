@@ -11,6 +11,14 @@ module bnl_ingress_arb_checker
     input logic                records_high
 );
 
+  logic checks_on;
+
+  bnl_reset_seen u_reset_seen (
+      .clk      (clk),
+      .rst      (rst),
+      .checks_on(checks_on)
+  );
+
   localparam int HostTurn = 8;
 
   // ROUND ROBIN ORDER
@@ -43,18 +51,21 @@ module bnl_ingress_arb_checker
   end
 
   a_port_one_hot :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(
+  assert property (@(posedge clk) disable iff (rst || !checks_on) $onehot0(
       port_grant
   ) && !(host_grant && |port_grant));
 
   a_port_granted_requested :
-  assert property (@(posedge clk) disable iff (rst) (port_grant & ~port_request) == '0);
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
+      (port_grant & ~port_request) == '0);
 
   a_port_work_conserving :
-  assert property (@(posedge clk) disable iff (rst) |port_request && !host_grant |-> |port_grant);
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
+      |port_request && !host_grant |-> |port_grant);
 
   a_port_order :
-  assert property (@(posedge clk) disable iff (rst) |port_grant |-> port_grant == expected);
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
+      |port_grant |-> port_grant == expected);
 
   // WAITING BOUND
   // A waiting port is served before any other port is served twice.
@@ -62,7 +73,7 @@ module bnl_ingress_arb_checker
     for (genvar q = 0; q < NumXgmii; q++) begin : g_other
       if (p != q) begin : g_pair
         a_port_wait :
-        assert property (@(posedge clk) disable iff (rst)
+        assert property (@(posedge clk) disable iff (rst || !checks_on)
             port_request[p] && port_grant[q]
             |=> !port_grant[q] until (port_grant[p] || !port_request[p]));
       end
@@ -71,13 +82,13 @@ module bnl_ingress_arb_checker
 
   // HOST CHANNEL
   a_host_held :
-  assert property (@(posedge clk) disable iff (rst) records_high |-> !host_grant);
+  assert property (@(posedge clk) disable iff (rst || !checks_on) records_high |-> !host_grant);
 
   a_host_granted_requested :
-  assert property (@(posedge clk) disable iff (rst) host_grant |-> channel_request);
+  assert property (@(posedge clk) disable iff (rst || !checks_on) host_grant |-> channel_request);
 
   a_host_turn :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       !host_grant [* HostTurn - 1] ##1 channel_request |-> host_grant);
 
 endmodule

@@ -32,6 +32,14 @@ module bnl_ingress_checker
     input port_e               activity_sup_port
 );
 
+  logic checks_on;
+
+  bnl_reset_seen u_reset_seen (
+      .clk      (clk),
+      .rst      (rst),
+      .checks_on(checks_on)
+  );
+
   localparam int WrLatency = 3;
 
   // SOURCE HANDSHAKES
@@ -40,7 +48,7 @@ module bnl_ingress_checker
   for (genvar p = 0; p < NumXgmii; p++) begin : g_port
     // A port reset clears the crossing and drops the word together with the link.
     a_port_hold :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !checks_on)
         !rst && port_valid[p] && !port_ready[p] |=> !link_good[p] || (port_valid[p] && $stable(
         port_word[p]
     )));
@@ -48,25 +56,26 @@ module bnl_ingress_checker
     // The time pipeline cannot finish for a one-word frame, which the MAC only
     // delivers as a runt with its error flag set.
     a_port_single_word_error :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !checks_on)
         port_valid[p] && port_ready[p] && link_good[p] && port_word[p].first && port_word[p].last
         |-> port_word[p].error);
   end
 
   a_host_hold :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       !rst && host_valid && !host_ready |=> host_valid && $stable(
       host_word
   ));
 
   a_sup_hold :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       !rst && sup_valid && !sup_ready |=> sup_valid && $stable(
       sup_word
   ));
 
   a_no_pop_in_reset :
-  assert property (@(posedge clk) rst |-> (port_ready == '0) && !host_ready && !sup_ready);
+  assert property (@(posedge clk) disable iff (!checks_on)
+      rst |-> (port_ready == '0) && !host_ready && !sup_ready);
 
   // FRAME ORDER ON WR
   port_mask_t wr_open;
@@ -80,17 +89,19 @@ module bnl_ingress_checker
   end
 
   a_wr_first_closed :
-  assert property (@(posedge clk) disable iff (rst) wr_valid && wr_first |-> !wr_open[wr_source]);
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
+      wr_valid && wr_first |-> !wr_open[wr_source]);
 
   // An abandoned frame is closed by a last word with drop, still inside the frame.
   a_wr_inside_frame :
-  assert property (@(posedge clk) disable iff (rst) wr_valid && !wr_first |-> wr_open[wr_source]);
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
+      wr_valid && !wr_first |-> wr_open[wr_source]);
 
   a_wr_drop_last :
-  assert property (@(posedge clk) disable iff (rst) wr_valid && wr_drop |-> wr_last);
+  assert property (@(posedge clk) disable iff (rst || !checks_on) wr_valid && wr_drop |-> wr_last);
 
   a_wr_bytes :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       wr_valid |-> (wr_bytes >= BytesW'(1)) && (wr_bytes <= BytesW'(DataBytes))
       && (wr_last || wr_bytes == BytesW'(DataBytes)));
 
@@ -128,19 +139,19 @@ module bnl_ingress_checker
   end
 
   a_wr_room :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       wr_valid |-> room_history[WrLatency-1][wr_source]);
 
   a_wr_line_gap :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       wr_valid |-> !closed_1[wr_source] && !closed_2[wr_source]);
 
   // ACTIVITY
   a_lan_good_one_hot :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(lan_good));
+  assert property (@(posedge clk) disable iff (rst || !checks_on) $onehot0(lan_good));
 
   a_sup_from_lan :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       activity_sup_valid |-> (activity_sup_port == PORT_LAN_A) || (activity_sup_port == PORT_LAN_B));
 
 endmodule

@@ -54,24 +54,39 @@ module bnl_mgmt_checker
     input coarse_t drop_forget_active
 );
 
+  logic checks_on;
+  logic bus_checks_on;
+
+  bnl_reset_seen u_reset_seen (
+      .clk      (clk),
+      .rst      (rst),
+      .checks_on(checks_on)
+  );
+
+  bnl_reset_seen u_bus_reset_seen (
+      .clk      (clk),
+      .rst      (rst_bus),
+      .checks_on(bus_checks_on)
+  );
+
   function automatic logic keep_contiguous(input logic [DataBytes-1:0] keep);
     return keep != '0 && (keep & (keep + 1'b1)) == '0;
   endfunction
 
   // READY LOW IN RESET
   ready_low_in_reset :
-  assert property (@(posedge clk) (rst || rst_bus)
+  assert property (@(posedge clk) disable iff (!checks_on || !bus_checks_on) (rst || rst_bus)
       |-> !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axis_tready);
 
   // AXI4-LITE RESPONSES
   b_held :
-  assert property (@(posedge clk) disable iff (rst_bus)
+  assert property (@(posedge clk) disable iff (rst_bus || !bus_checks_on)
       s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
       s_axil_bresp
   ));
 
   r_held :
-  assert property (@(posedge clk) disable iff (rst_bus)
+  assert property (@(posedge clk) disable iff (rst_bus || !bus_checks_on)
       s_axil_rvalid && !s_axil_rready
       |=> s_axil_rvalid && $stable(
       s_axil_rdata
@@ -99,27 +114,29 @@ module bnl_mgmt_checker
   end
 
   b_has_request :
-  assert property (@(posedge clk) disable iff (rst_bus)
+  assert property (@(posedge clk) disable iff (rst_bus || !bus_checks_on)
       s_axil_bvalid |-> aw_open != '0 && w_open != '0);
 
   r_has_request :
-  assert property (@(posedge clk) disable iff (rst_bus) s_axil_rvalid |-> ar_open != '0);
+  assert property (@(posedge clk) disable iff (rst_bus || !bus_checks_on)
+      s_axil_rvalid |-> ar_open != '0);
 
   one_write_open :
-  assert property (@(posedge clk) disable iff (rst_bus) aw_open <= 2'd1 && w_open <= 2'd1);
+  assert property (@(posedge clk) disable iff (rst_bus || !bus_checks_on)
+      aw_open <= 2'd1 && w_open <= 2'd1);
 
   one_read_open :
-  assert property (@(posedge clk) disable iff (rst_bus) ar_open <= 2'd1);
+  assert property (@(posedge clk) disable iff (rst_bus || !bus_checks_on) ar_open <= 2'd1);
 
   // AXI4-LITE MASTER RULES
   aw_master_held :
-  assert property (@(posedge clk) disable iff (rst_bus)
+  assert property (@(posedge clk) disable iff (rst_bus || !bus_checks_on)
       s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
       s_axil_awaddr
   ));
 
   w_master_held :
-  assert property (@(posedge clk) disable iff (rst_bus)
+  assert property (@(posedge clk) disable iff (rst_bus || !bus_checks_on)
       s_axil_wvalid && !s_axil_wready
       |=> s_axil_wvalid && $stable(
       s_axil_wdata
@@ -128,14 +145,14 @@ module bnl_mgmt_checker
   ));
 
   ar_master_held :
-  assert property (@(posedge clk) disable iff (rst_bus)
+  assert property (@(posedge clk) disable iff (rst_bus || !bus_checks_on)
       s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
       s_axil_araddr
   ));
 
   // HOST STREAM IN
   s_axis_master_held :
-  assert property (@(posedge clk) disable iff (rst_bus)
+  assert property (@(posedge clk) disable iff (rst_bus || !bus_checks_on)
       s_axis_tvalid && !s_axis_tready
       |=> s_axis_tvalid && $stable(
       s_axis_tdata
@@ -148,7 +165,7 @@ module bnl_mgmt_checker
   ));
 
   host_rx_held :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       host_rx_valid && !host_rx_ready |=> host_rx_valid && $stable(
       host_rx_word
   ));
@@ -161,17 +178,17 @@ module bnl_mgmt_checker
   end
 
   host_rx_framing :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       host_rx_valid |-> host_rx_word.first == !rx_open);
 
   host_rx_bytes :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       host_rx_valid |-> host_rx_word.bytes >= 4'd1 && host_rx_word.bytes <= 4'(DataBytes)
           && (host_rx_word.last || host_rx_word.bytes == 4'(DataBytes)));
 
   // HOST STREAM OUT
   m_axis_held :
-  assert property (@(posedge clk) disable iff (rst_bus)
+  assert property (@(posedge clk) disable iff (rst_bus || !bus_checks_on)
       m_axis_tvalid && !m_axis_tready
       |=> m_axis_tvalid && $stable(
       m_axis_tdata
@@ -184,25 +201,28 @@ module bnl_mgmt_checker
   ));
 
   m_axis_keep :
-  assert property (@(posedge clk) disable iff (rst_bus) m_axis_tvalid |-> keep_contiguous(
+  assert property (@(posedge clk) disable iff (rst_bus || !bus_checks_on)
+      m_axis_tvalid |-> keep_contiguous(
       m_axis_tkeep
   ) && (m_axis_tlast || &m_axis_tkeep));
 
   host_tx_held :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       host_tx_valid && !host_tx_ready |=> host_tx_valid && $stable(
       host_tx_word
   ));
 
   // CONFIGURATION
   drop_forget_held_limit :
-  assert property (@(posedge clk) disable iff (rst) drop_forget_held <= DropForgetMax);
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
+      drop_forget_held <= DropForgetMax);
 
   drop_forget_active_limit :
-  assert property (@(posedge clk) disable iff (rst) drop_forget_active <= DropForgetMax);
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
+      drop_forget_active <= DropForgetMax);
 
   // A DROP_FORGET write reaches the shadow a cycle late.
   commit_apart_from_write :
-  assert property (@(posedge clk) disable iff (rst) cfg_write |=> !cfg_commit);
+  assert property (@(posedge clk) disable iff (rst || !checks_on) cfg_write |=> !cfg_commit);
 
 endmodule

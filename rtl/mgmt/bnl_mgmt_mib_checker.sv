@@ -19,6 +19,14 @@ module bnl_mgmt_mib_checker
     input logic [ CounterW-1:0]            ram_wr_data
 );
 
+  logic checks_on;
+
+  bnl_reset_seen u_reset_seen (
+      .clk      (clk),
+      .rst      (rst),
+      .checks_on(checks_on)
+  );
+
   localparam int BoxBase = NumPorts * MibPerPort;
 
   function automatic int pend_width(input int index);
@@ -31,7 +39,7 @@ module bnl_mgmt_mib_checker
 
   // SWEEP POINTER
   select_matches_index :
-  assert property (@(posedge clk) disable iff (rst) $onehot(
+  assert property (@(posedge clk) disable iff (rst || !checks_on) $onehot(
       sweep_select
   ) && sweep_select[sweep_index]);
 
@@ -40,11 +48,12 @@ module bnl_mgmt_mib_checker
     localparam longint Limit = longint'(1) << pend_width(i);
 
     pending_no_overflow :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !checks_on)
         !take[i] |-> longint'(pending[i]) + longint'(delta[i]) < Limit);
 
     delta_fits_on_take :
-    assert property (@(posedge clk) disable iff (rst) take[i] |-> longint'(delta[i]) < Limit);
+    assert property (@(posedge clk) disable iff (rst || !checks_on)
+        take[i] |-> longint'(delta[i]) < Limit);
   end
 
   // END TO END COUNT

@@ -31,34 +31,42 @@ module bnl_sup_checker
     input logic [NumLans-1:0] restored
 );
 
+  logic checks_on;
+
+  bnl_reset_seen u_reset_seen (
+      .clk      (clk),
+      .rst      (rst),
+      .checks_on(checks_on)
+  );
+
   a_out_hold :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       out_valid && !out_ready |=> out_valid && $stable(
       out_word
   ));
 
   a_req_hold :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       req_valid && !req_ready |=> req_valid && $stable(
       req
   ));
 
   a_req_proxy_read :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       req_valid |-> req.tbl == TABLE_PROXY && req.op == TABLE_OP_READ
       && req.index < TableIndexW'(ProxyEntries));
 
   a_claims_bounded :
-  assert property (@(posedge clk) disable iff (rst) claimed <= ClaimW'(FifoDepth));
+  assert property (@(posedge clk) disable iff (rst || !checks_on) claimed <= ClaimW'(FifoDepth));
 
   a_fifo_no_underflow :
-  assert property (@(posedge clk) disable iff (rst) fifo_pop |-> !fifo_empty);
+  assert property (@(posedge clk) disable iff (rst || !checks_on) fifo_pop |-> !fifo_empty);
 
   a_fifo_no_overflow :
-  assert property (@(posedge clk) disable iff (rst) fifo_push |-> !fifo_full);
+  assert property (@(posedge clk) disable iff (rst || !checks_on) fifo_push |-> !fifo_full);
 
   a_fifo_push_claimed :
-  assert property (@(posedge clk) disable iff (rst) fifo_push |-> claimed != '0);
+  assert property (@(posedge clk) disable iff (rst || !checks_on) fifo_push |-> claimed != '0);
 
   // A frame is eight words, the last one holding four bytes.
   logic [2:0] word_count;
@@ -72,19 +80,21 @@ module bnl_sup_checker
   end
 
   a_frame_shape :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       out_valid |-> (out_word.first == (word_count == 3'd0))
       && (out_word.last == (word_count == 3'd7))
       && (out_word.bytes == (out_word.last ? BytesW'(4) : BytesW'(8))));
 
   for (genvar l = 0; l < NumLans; l++) begin : g_lan
     a_silent_edge :
-    assert property (@(posedge clk) disable iff (rst) went_silent[l] |-> silent[l] && !$past(
+    assert property (@(posedge clk) disable iff (rst || !checks_on)
+        went_silent[l] |-> silent[l] && !$past(
         silent[l]
     ));
 
     a_restored_edge :
-    assert property (@(posedge clk) disable iff (rst) restored[l] |-> !silent[l] && $past(
+    assert property (@(posedge clk) disable iff (rst || !checks_on)
+        restored[l] |-> !silent[l] && $past(
         silent[l]
     ));
   end

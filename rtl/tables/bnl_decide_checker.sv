@@ -16,18 +16,27 @@ module bnl_decide_checker
     input logic    [4:0] in_flight
 );
 
+  logic checks_on;
+
+  bnl_reset_seen u_reset_seen (
+      .clk      (clk),
+      .rst      (rst),
+      .checks_on(checks_on)
+  );
+
   // RECORDS
   a_record_spacing :
-  assert property (@(posedge clk) disable iff (rst) rec_valid && rec_ready |=> !rec_ready)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
+      rec_valid && rec_ready |=> !rec_ready)
   else $error("records taken closer than two cycles");
 
   a_credit :
-  assert property (@(posedge clk) disable iff (rst) in_flight <= RecordSlots)
+  assert property (@(posedge clk) disable iff (rst || !checks_on) in_flight <= RecordSlots)
   else $error("more records in flight than the store holds");
 
   // COMMIT HANDSHAKE
   a_commit_hold :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
       commit_valid && !commit_ready |=> commit_valid && $stable(
       commit_data
   ))
@@ -35,11 +44,13 @@ module bnl_decide_checker
 
   // ADMISSION
   a_admit_answered :
-  assert property (@(posedge clk) disable iff (rst) admit_req_valid |-> ##AdmitLatency admit_resp_valid)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
+      admit_req_valid |-> ##AdmitLatency admit_resp_valid)
   else $error("admission answer missing");
 
   a_admit_spacing :
-  assert property (@(posedge clk) disable iff (rst) admit_req_valid |=> !admit_req_valid)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
+      admit_req_valid |=> !admit_req_valid)
   else $error("admission requests closer than two cycles");
 
   // ORDER

@@ -30,6 +30,14 @@ module bnl_hash_table_checker
     input logic        [TableBanks*TableWays-1:0]            match
 );
 
+  logic checks_on;
+
+  bnl_reset_seen u_reset_seen (
+      .clk      (clk),
+      .rst      (rst),
+      .checks_on(checks_on)
+  );
+
   typedef struct packed {
     logic valid;
     logic [TableBanks-1:0] banks;
@@ -71,7 +79,7 @@ module bnl_hash_table_checker
   end
 
   a_interlock :
-  assert property (@(posedge clk) disable iff (rst) !passed_write)
+  assert property (@(posedge clk) disable iff (rst || !checks_on) !passed_write)
   else $error("a read passed an older write to the same bank and set");
 
   // WRITE-BACK BYPASS
@@ -93,18 +101,19 @@ module bnl_hash_table_checker
   end
 
   a_forward_taken :
-  assert property (@(posedge clk) disable iff (rst) (read_before_write & ~forward) == '0)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
+      (read_before_write & ~forward) == '0)
   else $error("a read in the cycle before a write to its set missed the bypass");
 
   a_forward_line :
-  assert property (@(posedge clk) disable iff (rst) forward != '0 |=> line_valid
+  assert property (@(posedge clk) disable iff (rst || !checks_on) forward != '0 |=> line_valid
       && (line_differs & $past(
       forward
   )) == '0)
   else $error("the bypass did not take the written line");
 
   c_forward :
-  cover property (@(posedge clk) disable iff (rst) read_before_write != '0);
+  cover property (@(posedge clk) disable iff (rst || !checks_on) read_before_write != '0);
 
   // The late bypass serves a read three cycles before the write, and the
   // compare stage must see the ways decoded from the written line.
@@ -157,33 +166,35 @@ module bnl_hash_table_checker
   end
 
   a_late_taken :
-  assert property (@(posedge clk) disable iff (rst) (read_late_before_write & ~late_forward) == '0)
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
+      (read_late_before_write & ~late_forward) == '0)
   else $error("a read three cycles before a write to its set missed the late bypass");
 
   a_late_ways :
-  assert property (@(posedge clk) disable iff (rst) late_forward != '0 |=> late_valid
+  assert property (@(posedge clk) disable iff (rst || !checks_on) late_forward != '0 |=> late_valid
       && (late_differs & $past(
       late_forward
   )) == '0)
   else $error("the late bypass did not take the written ways");
 
   c_late_forward :
-  cover property (@(posedge clk) disable iff (rst) read_late_before_write != '0);
+  cover property (@(posedge clk) disable iff (rst || !checks_on) read_late_before_write != '0);
 
   a_op_spacing :
-  assert property (@(posedge clk) disable iff (rst) op_valid |=> !op_valid)
+  assert property (@(posedge clk) disable iff (rst || !checks_on) op_valid |=> !op_valid)
   else $error("operations closer than two cycles");
 
   a_read_not_on_write :
-  assert property (@(posedge clk) disable iff (rst) !(op_valid && write_enable != '0))
+  assert property (@(posedge clk) disable iff (rst || !checks_on) !(op_valid && write_enable != '0))
   else $error("read issued on a write cycle");
 
   a_idle_while_clearing :
-  assert property (@(posedge clk) disable iff (rst) !(op_valid && clear_start))
+  assert property (@(posedge clk) disable iff (rst || !checks_on) !(op_valid && clear_start))
   else $error("operation issued while the table clears");
 
   a_unique_key :
-  assert property (@(posedge clk) disable iff (rst) compare_valid && compare_lookup |-> $countones(
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
+      compare_valid && compare_lookup |-> $countones(
       match
   ) <= 1)
   else $error("a key is held twice among its candidate sets");

@@ -30,6 +30,14 @@ module bnl_top_checker
     input logic          [NumXgmii-1:0]                no_buffer
 );
 
+  logic checks_on;
+
+  bnl_reset_seen u_reset_seen (
+      .clk      (clk_core),
+      .rst      (rst_core),
+      .checks_on(checks_on)
+  );
+
   // The reader, editor and egress FIFOs hold more than four short frames, so
   // the count is checked only under +frames_past_queues_note, in a test that
   // is a known failure. Every run prints the largest count.
@@ -145,14 +153,15 @@ module bnl_top_checker
     // Reported once as the count passes the bound, not in every cycle above it,
     // to keep the log of a long run small.
     a_frames_past_queues :
-    assert property (@(posedge clk_core) disable iff (rst_core || !usable[p] || !check_note)
+    assert property (@(posedge clk_core)
+        disable iff (rst_core || !checks_on || !usable[p] || !check_note)
         past_queues > FramesPastQueues |-> $past(
         past_queues
     ) > FramesPastQueues)
     else $error("port %0d: %0d frames past its queues", p, past_queues);
 
     c_frames_past_queues_full :
-    cover property (@(posedge clk_core) disable iff (rst_core || !usable[p])
+    cover property (@(posedge clk_core) disable iff (rst_core || !checks_on || !usable[p])
         past_queues == FramesPastQueues);
 
     // ADMISSION LATENCY
@@ -245,7 +254,7 @@ module bnl_top_checker
     end
 
     a_admission_latency :
-    assert property (@(posedge clk_core) disable iff (rst_core || !tracked)
+    assert property (@(posedge clk_core) disable iff (rst_core || !checks_on || !tracked)
         admit_now |-> queried < kept && admit_latency <= AdmitPortCycles)
     else
       $error(
@@ -257,7 +266,7 @@ module bnl_top_checker
       );
 
     c_admission_checked :
-    cover property (@(posedge clk_core) disable iff (rst_core || !tracked) admit_now);
+    cover property (@(posedge clk_core) disable iff (rst_core || !checks_on || !tracked) admit_now);
   end
 
 endmodule

@@ -10,6 +10,14 @@ module bnl_tsu_checker
     input ts_t  [NumXgmii-1:0]                 ref_time
 );
 
+  logic checks_on;
+
+  bnl_reset_seen u_reset_seen (
+      .clk      (clk),
+      .rst      (rst),
+      .checks_on(checks_on)
+  );
+
   localparam int DropBits = AddendFracW - TimeFracW;
 
   logic [  TimeW-1:0] previous;
@@ -24,7 +32,7 @@ module bnl_tsu_checker
   // The published time moves by the addend, rounded either way, once the
   // addend has been steady through the counter's carry delay.
   time_advances :
-  assert property (@(posedge clk) disable iff (rst) !$past(
+  assert property (@(posedge clk) disable iff (rst || !checks_on) !$past(
       rst, 1
   ) && !$past(
       rst, 2
@@ -40,7 +48,7 @@ module bnl_tsu_checker
 
   for (genvar p = 0; p < NumXgmii; p++) begin : g_port
     reference_pair_moves_together :
-    assert property (@(posedge clk) disable iff (rst) $changed(
+    assert property (@(posedge clk) disable iff (rst || !checks_on) $changed(
         ref_cycle[p]
     ) |-> $changed(
         ref_time[p]
