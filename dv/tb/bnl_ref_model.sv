@@ -24,6 +24,24 @@ package bnl_ref_model;
   localparam realtime LateAdmission = 96 * 6.4;  // ns from last word in to admission
   localparam int FramesPastQueues = 4;  // taken by the reader and not yet sent whole
 
+  // DROP-TABLE AGING
+  localparam realtime DropTick = 65_536.0;  // ns
+  localparam int DropForgetReset = 6104;
+  localparam int DropForgetLimit = 15872;
+
+  typedef enum int {
+    ENTRY_LIVE,
+    ENTRY_EXPIRED,
+    ENTRY_OPEN  // either, by the tick granularity
+  } entry_state_e;
+
+  // DROP_FORGET holds bits 15:0 of a write, and a value above the limit
+  // is held as the limit.
+  function automatic logic [15:0] held_drop_forget(logic [31:0] written);
+    if (int'(written[15:0]) > DropForgetLimit) return 16'(DropForgetLimit);
+    return written[15:0];
+  endfunction
+
   typedef struct {
     int min_count;
     int max_count;
@@ -61,14 +79,23 @@ package bnl_ref_model;
     typedef logic [71:0] drop_key_t;
 
     int seq_window = 16384;
+    int drop_forget = DropForgetReset;  // active value
     node_t nodes[mac_t];
+    realtime learn_time[mac_t];
+    bit learn_held[mac_t];  // learn time held back, so it excludes nothing live
     int drop_table[drop_key_t];
     realtime drop_time[drop_key_t];
-    // Entries of a removed node entry, by source MAC and sequence number. A
-    // relearned node never matches them, and its first insert of the same
-    // number replaces one, counted when it came from the other LAN.
+    int drop_back[drop_key_t];  // ticks by which table access moved the stamp back
+    // Entries of a removed node entry, or stamped before the node's learn
+    // time, by source MAC and sequence number. A relearned node never
+    // matches them, and its first insert of the same number replaces one,
+    // counted when it is live and came from the other LAN.
     int earlier_entry[logic [63:0]];
+    drop_key_t earlier_key[logic [63:0]];
+    realtime earlier_time[logic [63:0]];
+    int earlier_back[logic [63:0]];
     bit replaced_counted;  // the last copy passed replaced a counted entry
+    bit replaced_expired;  // the last copy passed met its first copy's entry expired
     longint other_lan_discards = 0;
     int out_of_window = 0;
     int discards = 0;
@@ -255,10 +282,103 @@ package bnl_ref_model;
       foreach (drop_table[entry_key]) begin
         if (entry_key[71:24] == source) keys.push_back(entry_key);
       end
-      foreach (keys[k]) begin
-        earlier_entry[{keys[k][71:24], keys[k][15:0]}] = drop_table[keys[k]];
-        void'(drop_table.delete(keys[k]));
-        void'(drop_time.delete(keys[k]));
+      foreach (keys[k]) move_to_earlier(keys[k]);
+    endfunction
+
+    function int back_of(drop_key_t entry_key);
+      return drop_back.exists(entry_key) ? drop_back[entry_key] : 0;
+    endfunction
+
+    function void move_to_earlier(drop_key_t entry_key);
+      logic [63:0] short_key;
+      short_key = {entry_key[71:24], entry_key[15:0]};
+      earlier_entry[short_key] = drop_table[entry_key];
+      earlier_key[short_key] = entry_key;
+      earlier_time[short_key] = drop_time[entry_key];
+      earlier_back[short_key] = back_of(entry_key);
+      remove_entry(entry_key);
+    endfunction
+
+    function void remove_entry(drop_key_t entry_key);
+      void'(drop_table.delete(entry_key));
+      void'(drop_time.delete(entry_key));
+      void'(drop_back.delete(entry_key));
+    endfunction
+
+    function void remove_earlier(logic [63:0] short_key);
+      void'(earlier_entry.delete(short_key));
+      void'(earlier_key.delete(short_key));
+      void'(earlier_time.delete(short_key));
+      void'(earlier_back.delete(short_key));
+    endfunction
+
+    // State of an entry made at a given time and moved back by some ticks.
+    // Its age in ticks is known to within one tick either way, so an entry
+    // is sure to be live below (DROP_FORGET - 1) ticks and sure to be
+    // expired from (DROP_FORGET + 1) ticks.
+    function entry_state_e entry_state(realtime made, int back);
+      int whole;
+      if (drop_forget == 0) return ENTRY_EXPIRED;
+      whole = int'($floor(($realtime - made) / DropTick));
+      if (back + whole + 1 < drop_forget) return ENTRY_LIVE;
+      if (back + whole - 1 >= drop_forget) return ENTRY_EXPIRED;
+      return ENTRY_OPEN;
+    endfunction
+
+    // The stamp of one drop entry moved back through table access. An entry
+    // then stamped before its node's learn time counts as one of an earlier
+    // node entry, unless that learn time is held back.
+    function void age_entry(mac_t source, logic [15:0] seq, int ticks);
+      drop_key_t keys  [$];
+      realtime   stamp;
+      foreach (drop_table[entry_key]) begin
+        if (entry_key[71:24] == source && entry_key[15:0] == seq) keys.push_back(entry_key);
+      end
+      if (keys.size() != 1) begin
+        fail($sformatf("%0d entries of %h number %0d to age", keys.size(), source, seq));
+        return;
+      end
+      drop_back[keys[0]] = ticks;
+      if (learn_held.exists(source) && learn_held[source]) return;
+      stamp = drop_time[keys[0]] - realtime'(ticks) * DropTick;
+      if (stamp < learn_time[source] - 2 * DropTick) move_to_earlier(keys[0]);
+      else if (stamp < learn_time[source]) begin
+        fail($sformatf("entry of %h number %0d aged to the tick of its learn", source, seq));
+      end
+    endfunction
+
+    // A node entry written through table access. Its learn time starts held
+    // back, so the live entries of earlier node entries count again.
+    function void write_node(mac_t source, logic [15:0] highest, logic [7:0] wrap);
+      logic [63:0] short_keys[$];
+      nodes[source] = '{
+          highest: highest,
+          wrap: wrap,
+          base: highest,
+          run: '{0, 0},
+          candidate: '{16'd0, 16'd0},
+          kept_valid: '{0, 0},
+          kept: '{16'd0, 16'd0}
+      };
+      learn_time[source] = $realtime;
+      learn_held[source] = 1;
+      foreach (earlier_entry[short_key]) begin
+        if (short_key[63:16] == source) short_keys.push_back(short_key);
+      end
+      foreach (short_keys[k]) begin
+        case (entry_state(
+            earlier_time[short_keys[k]], earlier_back[short_keys[k]]
+        ))
+          ENTRY_LIVE: begin
+            drop_table[earlier_key[short_keys[k]]] = earlier_entry[short_keys[k]];
+            drop_time[earlier_key[short_keys[k]]]  = earlier_time[short_keys[k]];
+            drop_back[earlier_key[short_keys[k]]]  = earlier_back[short_keys[k]];
+          end
+          ENTRY_OPEN:
+          fail($sformatf("earlier entry of %h met in the open band of DROP_FORGET", source));
+          default: ;
+        endcase
+        remove_earlier(short_keys[k]);
       end
     endfunction
 
@@ -269,6 +389,7 @@ package bnl_ref_model;
       int lan;
       int other;
       replaced_counted = 0;
+      replaced_expired = 0;
       lan = port == PortLanA ? 0 : 1;
       other = 1 - lan;
       if (!nodes.exists(source)) begin
@@ -281,6 +402,8 @@ package bnl_ref_model;
             kept_valid: '{0, 0},
             kept: '{16'd0, 16'd0}
         };
+        learn_time[source] = $realtime;
+        learn_held[source] = 0;
         extended = {8'd0, seq};
       end else begin
         node = nodes[source];
@@ -329,12 +452,27 @@ package bnl_ref_model;
                  extended[23:16], extended[15:0]);
       end
       if (drop_table.exists(entry_key)) begin
+        case (entry_state(
+            drop_time[entry_key], back_of(entry_key)
+        ))
+          ENTRY_EXPIRED: begin
+            remove_entry(entry_key);
+            replaced_expired = 1;
+          end
+          ENTRY_OPEN: begin
+            fail($sformatf("entry of %h number %0d met in the open band of DROP_FORGET", source, seq
+                 ));
+          end
+          default: ;
+        endcase
+      end
+      if (drop_table.exists(entry_key)) begin
         if (drop_table[entry_key] != port) begin
           // copies that end close together may reach the table in either
           // order, so only their sum is certain
           bit close;
           close = $realtime - drop_time[entry_key] < CloseCopies || evictions_possible;
-          void'(drop_table.delete(entry_key));
+          remove_entry(entry_key);
           other_lan_discards++;
           if (close) begin
             count(box_mib(MIB_DUP_DISCARD_A), 1, 1);
@@ -349,11 +487,23 @@ package bnl_ref_model;
         return 0;
       end
       if (earlier_entry.exists({source, seq})) begin
-        if (earlier_entry[{source, seq}] != port) begin
-          count(box_mib(MIB_DROP_EVICTIONS));
-          replaced_counted = 1;
-        end
-        void'(earlier_entry.delete({source, seq}));
+        case (entry_state(
+            earlier_time[{source, seq}], earlier_back[{source, seq}]
+        ))
+          ENTRY_LIVE: begin
+            if (earlier_entry[{source, seq}] != port) begin
+              count(box_mib(MIB_DROP_EVICTIONS));
+              replaced_counted = 1;
+            end
+          end
+          ENTRY_EXPIRED: replaced_expired = 1;
+          default: begin
+            fail($sformatf(
+                 "earlier entry of %h number %0d met in the open band of DROP_FORGET", source, seq
+                 ));
+          end
+        endcase
+        remove_earlier({source, seq});
       end
       drop_table[entry_key] = port;
       drop_time[entry_key]  = $realtime;
@@ -407,7 +557,7 @@ package bnl_ref_model;
         end
         if (passed_copies.exists(digest_value)) begin
           passed_copies[digest_value]++;
-          if (!tolerant && !evictions_possible && !replaced_counted) begin
+          if (!tolerant && !evictions_possible && !replaced_counted && !replaced_expired) begin
             rule_duplicates++;
             $display("model: both copies numbered apart and delivered: %s",
                      description[digest_value]);
@@ -652,6 +802,22 @@ package bnl_ref_model;
     // Inserting more live drop entries than the table holds evicts the rest.
     function int forced_evictions(int live_entries);
       return live_entries > DropEntries ? live_entries - DropEntries : 0;
+    endfunction
+
+    // Frames the interlink has sent twice, and deliveries past the second.
+    function void interlink_repeats(output int second, output int third);
+      logic [63:0] digest_value;
+      second = 0;
+      third  = 0;
+      if (!expected[PortInterlink].first(digest_value)) return;
+      do begin
+        if (expected[PortInterlink][digest_value].got >= 2) second++;
+        if (expected[PortInterlink][digest_value].got >= 3) begin
+          third += expected[PortInterlink][digest_value].got - 2;
+        end
+      end while (expected[PortInterlink].next(
+          digest_value
+      ));
     endfunction
 
     // END OF TEST

@@ -257,6 +257,7 @@ function automatic logic [31:0] stored_value(reg_spec_t entry, logic [31:0] writ
       end
     end
     OffPtpClass: if (int'(value[2:0]) >= MapClasses) value[2:0] = 3'(MapClasses - 1);
+    OffDropForget: value = 32'(held_drop_forget(value));
     default: ;
   endcase
   if (entry.offset >= OffWeight && entry.offset < OffWeight + 16'h20) begin
