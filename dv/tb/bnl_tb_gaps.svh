@@ -1104,7 +1104,8 @@ endtask
 // More SANs send on the interlink than the proxy table holds, and more DANs
 // on both LANs than the node table holds, all within their forget times.
 // Each table must count at least the surplus as evictions, every SAN's
-// first frame must be numbered 0, and every frame must be delivered once.
+// first frame must be numbered 0, and every frame must be delivered once, or
+// twice with the second copy counted as a drop eviction.
 task automatic test_tables_full();
   int sans;
   int dans;
@@ -1114,6 +1115,7 @@ task automatic test_tables_full();
 
   sans = ProxyEntries + ProxyEntries / 8;
   dans = NodeEntries + NodeEntries / 8;
+  mark_copies();
   lan_b_in.paused = 1;
   for (int i = 0; i < dans; i++) begin
     void'(push_pair(1000 + i, 64));
@@ -1125,8 +1127,9 @@ task automatic test_tables_full();
 
   // A DAN learned in the drop-table tick of a node eviction delivers both
   // copies of its frames of that tick and counts the second as a drop
-  // eviction, which the model cannot time.
-  model.count(box_counter(MIB_DROP_EVICTIONS), longint'(dans), 1);
+  // eviction. The model cannot time ticks, so the count is tied to the
+  // second copies seen.
+  check_counted_copies("node table overrun");
 
   read_box(MIB_PROXY_EVICTIONS, proxy_evictions);
   read_box(MIB_NODE_EVICTIONS, node_evictions);

@@ -113,6 +113,44 @@ function automatic int interlink_excess();
   return excess;
 endfunction
 
+// COUNTED SECOND COPIES
+// Every frame the interlink sends a second time after a mark must raise
+// MIB_DROP_EVICTIONS by exactly one, and no frame may go out a third time.
+// The second copies the model did not expect are added to its count.
+longint unsigned mark_evictions;
+int mark_seconds;
+int mark_thirds;
+int mark_excess;
+
+task automatic mark_copies();
+  read_box(MIB_DROP_EVICTIONS, mark_evictions);
+  model.interlink_repeats(mark_seconds, mark_thirds);
+  mark_excess = interlink_excess();
+endtask
+
+task automatic check_counted_copies(string what);
+  longint unsigned evictions;
+  int seconds;
+  int thirds;
+  int unexpected;
+  read_box(MIB_DROP_EVICTIONS, evictions);
+  model.interlink_repeats(seconds, thirds);
+  seconds -= mark_seconds;
+  thirds -= mark_thirds;
+  evictions -= mark_evictions;
+  unexpected = interlink_excess() - mark_excess;
+  $display("BNL_INFO %s: second copies %0d (%0d beyond the model), drop evictions %0d, third %0d",
+           what, seconds, unexpected, evictions, thirds);
+  if (evictions != longint'(seconds)) begin
+    tb_fail(
+        $sformatf(
+        "%s: %0d second copies delivered, MIB_DROP_EVICTIONS rose by %0d", what, seconds, evictions
+        ));
+  end
+  if (thirds != 0) tb_fail($sformatf("%s: %0d copies delivered a third time", what, thirds));
+  model.count(box_counter(MIB_DROP_EVICTIONS), longint'(unexpected));
+endtask
+
 // Host frames for both LANs come in faster than the LANs send them, so the
 // frame given next waits in both queues.
 task automatic fill_lan_queues();
@@ -518,6 +556,7 @@ task automatic test_ecc_table();
   // node table: the first copy of a new node learns it with two flipped
   // bits, and the node is learned again
   step("node-table entry");
+  mark_copies();
   clear_irqs();
   read_box(MIB_NODE_UNCORRECTABLE, count_before);
   arm_injection(MEM_NODE_TABLE, 11, 70, 1);
@@ -532,9 +571,9 @@ task automatic test_ecc_table();
   expect_irq(IRQ_TABLE_UNCORRECTABLE, 1, "node table");
 
   // The relearn after an uncorrectable node entry takes its learn time from the
-  // next drop-table tick, so each of the node's 21 pairs sent in the tick can
+  // next drop-table tick, so each of the node's pairs sent in that tick can
   // deliver both copies, the second counted as a drop eviction.
-  model.count(box_counter(MIB_DROP_EVICTIONS), 21, 1);
+  check_counted_copies("node-table entry");
   key = '0;
   key[47:0] = dan_mac(101);
   table_search(1, key, found, entry);
