@@ -1522,6 +1522,7 @@ module bnl_tb;
       "top_supervision_learning": test_supervision_learning();
       "top_node_forget": test_node_forget();
       "top_drop_forget": test_drop_forget();
+      "top_drop_forget_limit": test_drop_forget_limit();
       "top_node_counts": test_node_counts();
       "top_tables_full": test_tables_full();
       "top_proxy_forget": test_proxy_forget();
