@@ -54,6 +54,7 @@ localparam int MapCells = `BNL_BUF_KIB * 1024 / 256;
 localparam int MapCellCountW = $clog2(MapCells + 1);
 localparam int MapMibCount = 160;
 localparam logic [31:0] MapIrqAll = 32'h0000_1FFF;
+localparam logic [31:0] MapDropForgetMax = 32'd15872;
 localparam logic [31:0] StatusMibReady = 32'h1;
 localparam logic [31:0] StatusTableBusy = 32'h2;
 localparam logic [31:0] StatusInjectArmed = 32'h4;
@@ -257,7 +258,7 @@ function automatic logic [31:0] stored_value(reg_spec_t entry, logic [31:0] writ
       end
     end
     OffPtpClass: if (int'(value[2:0]) >= MapClasses) value[2:0] = 3'(MapClasses - 1);
-    OffDropForget: value = 32'(held_drop_forget(value));
+    OffDropForget: if (value > MapDropForgetMax) value = MapDropForgetMax;
     default: ;
   endcase
   if (entry.offset >= OffWeight && entry.offset < OffWeight + 16'h20) begin
