@@ -25,5 +25,7 @@ bind bnl_top bnl_top_checker u_checker (
       bufmgr_events.inc[2*MibPerPort+int'(MIB_NO_BUFFER)],
       bufmgr_events.inc[1*MibPerPort+int'(MIB_NO_BUFFER)],
       bufmgr_events.inc[0*MibPerPort+int'(MIB_NO_BUFFER)]
-    })
+    }),
+    .uncorrectable(bufmgr_events.inc[NumPorts*MibPerPort+int'(MIB_BUF_UNCORRECTABLE)] |
+                   bufmgr_events.inc[NumPorts*MibPerPort+int'(MIB_DESC_UNCORRECTABLE)])
 );

@@ -27,18 +27,74 @@ module bnl_top_checker
     input logic          [NumXgmii-1:0]                stat_valid,
     input logic          [NumXgmii-1:0]                stat_tx,
     input frame_status_e [NumXgmii-1:0]                stat_status,
-    input logic          [NumXgmii-1:0]                no_buffer
+    input logic          [NumXgmii-1:0]                no_buffer,
+    // UNCORRECTABLE BUFFER WORD OR DESCRIPTOR
+    input logic                                        uncorrectable
 );
 
-  // The reader, editor and egress FIFOs hold more than four short frames, so
-  // the count is checked only under +frames_past_queues_note, in a test that
-  // is a known failure. Every run prints the largest count.
-  localparam int FramesPastQueues = 4;
   localparam int AdmitPortCycles = 96;
   localparam int Ring = 256;
   localparam int PreambleBytes = 8;
   localparam logic [7:0] Start = 8'hFB;
   localparam logic [7:0] Terminate = 8'hFD;
+
+  // EGRESS DEPTHS
+  // Storage from the reader's handshake to the pins, as tabled in the
+  // interface note. Words before the sequencer are stored words, and words
+  // after it are the frame as sent on the port.
+  localparam int ReaderLines = 2;  // reader output FIFO
+  localparam int EditorInputWords = 6;  // input FIFO 2, setup stages 4
+  localparam int EditorOutputWords = 27;  // sequencer 1, PTP 3, output FIFO 2, crossing 17, MAC 4
+
+  // A stage of W words holds the last words of 1 + (W - 1) / k frames of at
+  // least k words, as only its oldest frame can have left in part. While the
+  // sequencer finishes a frame, every frame behind it in the editor's input
+  // is whole there, hence W / k for that stage.
+  function automatic int frames_past_queues_bound(input int port, input int smallest);
+    int lines;
+    int stored_words;
+    int sent_words;
+    int reader;
+    int editor_input;
+    int sent_side;
+    lines = (smallest + LineBytes - 1) / LineBytes;
+    stored_words = (smallest + DataBytes - 1) / DataBytes;
+    sent_words = (port < NumLans ? MinStoredBytes + TrailerBytes : MinStoredBytes);
+    sent_words = (sent_words + DataBytes - 1) / DataBytes;
+    reader = 1 + 1 + 1 + (ReaderLines - 1) / lines;  // prefetched, being read, in its FIFO
+    editor_input = 1 + EditorInputWords / stored_words;
+    sent_side = 1 + (EditorOutputWords - 1) / sent_words;
+    return reader + editor_input + sent_side + 1;  // and one in the MAC pipeline
+  endfunction
+
+  // SMALLEST FRAME STORED
+  // The reader and the editor's input hold frames as stored, so the bound
+  // follows the shortest frame written to the buffer so far.
+  int unsigned source_stored[NumPorts];
+  int unsigned smallest;
+  logic errored;
+
+  always @(posedge clk_core) begin
+    if (rst_core) begin
+      foreach (source_stored[s]) source_stored[s] <= 0;
+    end else if (wr_valid) begin
+      if (wr_last) begin
+        source_stored[wr_source] <= 0;
+        if (!wr_drop && source_stored[wr_source] + int'(wr_bytes) < smallest) begin
+          smallest <= source_stored[wr_source] + int'(wr_bytes);
+        end
+      end else begin
+        source_stored[wr_source] <= source_stored[wr_source] + int'(wr_bytes);
+      end
+    end
+    if (uncorrectable) errored <= 1'b1;
+  end
+
+  initial begin
+    foreach (source_stored[s]) source_stored[s] = 0;
+    smallest = MaxStoredBytes;
+    errored  = 1'b0;
+  end
 
   for (genvar p = 0; p < NumXgmii; p++) begin : g_port
     // PORT DOMAIN
@@ -105,7 +161,9 @@ module bnl_top_checker
     // While the port is unusable its frames are flushed or given up, so the
     // count starts again from zero. A frame in flight then that is still sent
     // later is taken off a count that does not hold it, which can only lower
-    // the count.
+    // the count. A frame cut short by an uncorrectable buffer word, or given
+    // up on a bad descriptor, is outside the bound, so the check ends for
+    // the rest of the run at the first one.
     int unsigned taken;
     int unsigned taken_base;
     int unsigned sent_base;
@@ -130,11 +188,12 @@ module bnl_top_checker
       sent_base = 0;
     end
 
-    logic check_note;
-    int   past_queues_max;
+    int past_queues_max;
+    int bound;
+
+    assign bound = frames_past_queues_bound(p, int'(smallest));
 
     initial begin
-      check_note = $test$plusargs("frames_past_queues_note");
       past_queues_max = 0;
     end
 
@@ -145,15 +204,15 @@ module bnl_top_checker
     // Reported once as the count passes the bound, not in every cycle above it,
     // to keep the log of a long run small.
     a_frames_past_queues :
-    assert property (@(posedge clk_core) disable iff (rst_core || !usable[p] || !check_note)
-        past_queues > FramesPastQueues |-> $past(
-        past_queues
-    ) > FramesPastQueues)
-    else $error("port %0d: %0d frames past its queues", p, past_queues);
+    assert property (@(posedge clk_core) disable iff (rst_core || !usable[p] || errored)
+        past_queues > bound |-> $past(
+        past_queues > bound
+    ))
+    else $error("port %0d: %0d frames past its queues, bound %0d", p, past_queues, bound);
 
-    c_frames_past_queues_full :
-    cover property (@(posedge clk_core) disable iff (rst_core || !usable[p])
-        past_queues == FramesPastQueues);
+    c_frames_past_queues_near_bound :
+    cover property (@(posedge clk_core) disable iff (rst_core || !usable[p] || errored)
+        past_queues >= bound - 1);
 
     // ADMISSION LATENCY
     // Frames are matched in order: every frame ended at the pins reaches the
@@ -233,9 +292,9 @@ module bnl_top_checker
 
     final begin
       $display(
-          "bnl_top_checker: port %0d at most %0d frames past its queues, %0d admissions timed (%s), latest %0d port cycles after the last word",
-          p, past_queues_max, checked,
-          !armed ? "never matched" : lost ? "matching given up" : "matched to the end",
+          "bnl_top_checker: port %0d at most %0d frames past its queues (bound %0d%s), %0d admissions timed (%s), latest %0d port cycles after the last word",
+          p, past_queues_max, bound, errored ? ", checked until an uncorrectable word" : "",
+          checked, !armed ? "never matched" : lost ? "matching given up" : "matched to the end",
           latency_max);
     end
 
