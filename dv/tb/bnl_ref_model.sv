@@ -22,7 +22,35 @@ package bnl_ref_model;
   localparam int WireOverhead = 20;  // preamble, delimiter and the 12-byte average gap
   localparam real ClockTolerance = 100.0e-6;
   localparam realtime LateAdmission = 96 * 6.4;  // ns from last word in to admission
-  localparam int FramesPastQueues = 4;  // taken by the reader and not yet sent whole
+
+  // FRAMES PAST THE QUEUES
+  // The interface note's bound on the frames of a port taken by its reader
+  // and not yet sent whole, when no frame written to the buffer is shorter
+  // than smallest bytes as stored. Its stages are the reader (one frame
+  // prefetched, one being read, and those whose last line waits in its
+  // two-line FIFO), the editor's input of six words with the frame in the
+  // sequencer, the 27 words from the sequencer's output to the MAC in frames
+  // as sent, and the MAC's own pipeline.
+  localparam int ReaderLines = 2;
+  localparam int EditorInputWords = 6;
+  localparam int EditorOutputWords = 27;
+
+  function automatic int frames_past_queues(int port, int smallest);
+    int lines;
+    int stored_words;
+    int sent_words;
+    int reader;
+    int editor_input;
+    int sent_side;
+    lines = (smallest + LineBytes - 1) / LineBytes;
+    stored_words = (smallest + DataBytes - 1) / DataBytes;
+    sent_words = (port < NumLans ? MinStoredBytes + TrailerBytes : MinStoredBytes);
+    sent_words = (sent_words + DataBytes - 1) / DataBytes;
+    reader = 3 + (ReaderLines - 1) / lines;
+    editor_input = 1 + EditorInputWords / stored_words;
+    sent_side = 1 + (EditorOutputWords - 1) / sent_words;
+    return reader + editor_input + sent_side + 1;
+  endfunction
 
   typedef struct {
     int min_count;
@@ -627,12 +655,12 @@ package bnl_ref_model;
     // admission, which comes at most LateAdmission after last_in, or was still
     // held then: in the lowest class up to its threshold in frames of
     // cells_per_frame cells, in each loaded higher class up to
-    // frames_per_higher_class, and past the queues up to FramesPastQueues.
-    // That gives the fewest refusals.
+    // frames_per_higher_class, and past the queues up to past_queues. That
+    // gives the fewest refusals.
     function void oversubscribed_drops(int offered, realtime first_out, realtime last_in,
                                        int wire_bytes, int lowest_threshold, int cells_per_frame,
                                        int higher_classes, int frames_per_higher_class,
-                                       output int low, output int high);
+                                       int past_queues, output int low, output int high);
       realtime frame_time;
       realtime window;
       int sent_min;
@@ -643,7 +671,7 @@ package bnl_ref_model;
       sent_min = int'($floor(window * (1.0 - ClockTolerance) / frame_time)) - 2;
       sent_max = int'($ceil((window + LateAdmission) * (1.0 + ClockTolerance) / frame_time)) + 1;
       queued_max = lowest_threshold / cells_per_frame + frames_per_higher_class * higher_classes +
-          FramesPastQueues;
+          past_queues;
       high = offered - sent_min;
       low = offered - sent_max - queued_max;
       if (low < 0) low = 0;

@@ -281,11 +281,14 @@ task automatic test_oversubscribed();
   realtime class_interval;
   int per_higher_class;
   int wait_bound;
+  int smallest;
+  int past_queues;
   longint start;
   logic [31:0] boundary;
 
   frames = 3000;
   void'($value$plusargs("frames=%d", frames));
+  smallest = MaxStoredBytes;
   pcps = '{3'd0, 3'd3, 3'd6};
   frame_time = realtime'(LanWireBytes + WireOverhead) * ByteTime;
   for (int c = 0; c < NumClasses; c++) offered[c] = 0;
@@ -313,6 +316,7 @@ task automatic test_oversubscribed();
     int tclass;
     tclass = pcp_to_class(pcps[i%3]);
     stored = new_frame(san_mac(170 + i % 3), 64 - FcsBytes, 1, pcps[i%3]);
+    if (stored.size() < smallest) smallest = stored.size();
     last_item = new_item(with_fcs(stored), tclass == 0);
     push_port(2, last_item);
     frame_class[model.key(pad60(stored))] = tclass;
@@ -326,6 +330,7 @@ task automatic test_oversubscribed();
     byte_q_t stored;
     wait_sent(2, start + longint'(HostEvery * (h + 1)));
     stored = new_frame(san_mac(175), 60);
+    if (stored.size() < smallest) smallest = stored.size();
     push_host(stored, 4'b0000, 1);
     frame_class[model.key(pad60(stored))] = 0;
     offered[0]++;
@@ -347,14 +352,18 @@ task automatic test_oversubscribed();
 
   // Under strict priority a frame of a higher class is taken by the reader
   // once the frames past the queues have room, so it waits at most
-  // FramesPastQueues + 1 frame times after its admission. Each higher class
-  // is offered one interlink frame in three, so its queue holds no more than
+  // past_queues + 1 frame times after its admission. Each higher class is
+  // offered one interlink frame in three, so its queue holds no more than
   // the frames that arrive in that wait. A frame above the lowest class then
   // waits at most for the admission, that wait and the classes above it.
+  // Both LANs have the same bound.
+  past_queues = frames_past_queues(PortLanA, smallest);
   class_interval = real'($size(pcps)) * realtime'(64 + WireOverhead) * ByteTime;
-  per_higher_class = int'($ceil(real'(FramesPastQueues + 1) * frame_time / class_interval));
-  wait_bound = int'($ceil(LateAdmission / frame_time)) + 1 + FramesPastQueues +
+  per_higher_class = int'($ceil(real'(past_queues + 1) * frame_time / class_interval));
+  wait_bound = int'($ceil(LateAdmission / frame_time)) + 1 + past_queues +
       per_higher_class * higher_classes;
+  $display("BNL_MEASURE lan_frames_past_queues_bound=%0d smallest_stored=%0d", past_queues,
+           smallest);
 
   for (int p = 0; p < 2; p++) begin
     xgmii_item log[$];
@@ -406,7 +415,7 @@ task automatic test_oversubscribed();
 
     // refusals against the line rate
     model.oversubscribed_drops(offered_total, first_out, last_in, LanWireBytes, LowestThreshold, 1,
-                               higher_classes, per_higher_class, low, high);
+                               higher_classes, per_higher_class, past_queues, low, high);
     $display("BNL_MEASURE %s_lowest_class_drops=%0d range=%0d..%0d offered=%0d",
              p == 0 ? "lan_a" : "lan_b", offered[0] - delivered[0], low, high, offered_total);
     if (offered[0] - delivered[0] < low || offered[0] - delivered[0] > high) begin
