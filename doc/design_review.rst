@@ -753,12 +753,24 @@ tests were written from the interface note.
    * - DR-54
      - While a LAN is oversubscribed, its reader, editor and egress FIFOs
        hold seven frames taken from its queues and not yet sent whole, and
-       ten with 20-byte host frames. The interface note allows four, and
-       the refusal range of ``top_oversubscribed`` is derived from four.
+       ten with 20-byte host frames. The interface note allowed four, and
+       the refusal range of ``top_oversubscribed`` was derived from four.
+       That figure was not worked out from the depths. The reader alone
+       holds three frames of 60 bytes (one prefetched, one being read and
+       one whose last line waits in its two-line output FIFO), and from the
+       sequencer to the MAC 27 words hold the last words of three more.
      - medium
-     - Not yet fixed. The reader can hold back its next frame while four
-       are past the queues, or the note can give the count worked out from
-       the depths (eight for frames of 60 bytes or more) with the model
-       taking it. The row stays open.
-     - ``a_frames_past_queues`` in ``top_oversubscribed_past_queues``, which
-       fails (Known issues)
+     - The design is unchanged. The interface note gives the bound worked
+       out from the depth of every stage from the reader's handshake to the
+       pins, with each frame at its smallest size in that stage: 8 frames
+       on a LAN and 9 on the interlink while no stored frame is shorter
+       than 49 bytes, and up to 12 and 13 with 14-byte host frames. The
+       test model takes the note's formula for the refusal range and the
+       wait bound of ``top_oversubscribed``. The checker asserts the bound
+       in every top-level test, for the shortest frame written to the
+       buffer so far.
+     - ``a_frames_past_queues`` in every top-level test, with the count
+       reaching one below the bound in ``top_line_rate`` (7 of 8) and
+       ``top_worst_rate_short_host`` (10 of 11).
+       ``top_oversubscribed``, whose copy with the old plusarg,
+       ``top_oversubscribed_past_queues``, was removed

@@ -710,12 +710,93 @@ reaches its threshold.
 
 A port that has frames queued keeps sending them. They follow each other
 with the gaps given under `Transmit`_, and the average gap over N
-back-to-back frames is at most 12 + 3/N bytes. At most four frames of a port
-are past its queues at a time, counting each frame from the moment its
-reader takes it until it has been sent whole. A frame from an XGMII port is
+back-to-back frames is at most 12 + 3/N bytes. A frame from an XGMII port is
 admitted or refused within 96 port cycles of its last word at the receive
-pins. With these figures, the line rate and the thresholds, the number of
-refusals at an oversubscribed port can be bounded from both sides.
+pins. The frames of a port that are past its queues, counted from the moment
+its reader takes each one until its terminate character is on the transmit
+pins, are bounded by the depths of the egress path (below). With these
+figures, the line rate and the thresholds, the number of refusals at an
+oversubscribed port can be bounded from both sides.
+
+The bound on the frames past the queues depends on the port and on the
+shortest frame written to the buffer, *s* bytes as stored (without FCS). For
+each stage between the reader's handshake and the pins we count the frames
+whose last word can be in it, each frame at its smallest size there. Before
+the editor's sequencer a frame is as stored, ⌈s/8⌉ words and ⌈s/32⌉ buffer
+lines. After it a frame is as sent, padded to 60 bytes and on a LAN given the
+trailer, so at least 9 words on a LAN and 8 on the interlink. A stage of W
+words holds the last words of at most 1 + ⌊(W − 1)/k⌋ frames of k words or
+more, since only its oldest frame can have left it in part. The editor's
+input holds ⌊6/k⌋ + 1, because the frames behind the one that the sequencer
+is finishing are whole in it. The reader's output FIFO of two lines holds the
+last line of one frame while the next is read, or two frames of one line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 24 16 16
+
+   * - Stage
+     - Depth
+     - Frames, *s* ≥ 49
+     - Frames, *s* = 14
+   * - Reader, prefetched frame
+     - 1 frame
+     - 1
+     - 1
+   * - Reader, frame being read and output FIFO
+     - 1 frame and 2 lines
+     - 2
+     - 3
+   * - Editor input FIFO, setup stages and sequencer
+     - 2 + 4 words as stored, 1 frame
+     - 1
+     - 4
+   * - Sequencer output, PTP stage, editor output FIFO, transmit crossing
+       (with its output register) and MAC prefetch
+     - 1 + 3 + 2 + 17 + 4 = 27 words as sent
+     - 3 (LAN), 4 (interlink)
+     - 3 (LAN), 4 (interlink)
+   * - MAC pipeline to the pins
+     - 1 frame
+     - 1
+     - 1
+   * - Total
+     -
+     - 8 (LAN), 9 (interlink)
+     - 12 (LAN), 13 (interlink)
+
+In general the bound is 6 + ⌊6/⌈s/8⌉⌋ + ⌊26/w⌋ frames, with w = 9 on a
+LAN and 8 on the interlink, and one more when a stored frame fits in one
+line (*s* ≤ 32). Frames from the XGMII ports and supervision frames are
+stored with at least 60 bytes, so only host frames shorter than 49 bytes
+raise the bound above 8 and 9:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Shortest stored frame *s* (bytes)
+     - LAN
+     - Interlink
+   * - 49 or more
+     - 8
+     - 9
+   * - 33 to 48
+     - 9
+     - 10
+   * - 25 to 32
+     - 10
+     - 11
+   * - 17 to 24
+     - 11
+     - 12
+   * - 14 to 16
+     - 12
+     - 13
+
+The depths, and so the bound, are the same in every build. The bound holds
+while the port stays usable. A frame cut short by an uncorrectable buffer
+word, or given up on an uncorrectable descriptor, is outside it.
 
 A refused destination is counted in ``MIB_ADMIT_DROP_CLASS0 + c`` of port
 *d*, including refusals because the port's link is down. A frame that no
