@@ -26,6 +26,13 @@ bind bnl_top bnl_top_checker u_checker (
       bufmgr_events.inc[1*MibPerPort+int'(MIB_NO_BUFFER)],
       bufmgr_events.inc[0*MibPerPort+int'(MIB_NO_BUFFER)]
     }),
-    .uncorrectable(bufmgr_events.inc[NumPorts*MibPerPort+int'(MIB_BUF_UNCORRECTABLE)] |
-                   bufmgr_events.inc[NumPorts*MibPerPort+int'(MIB_DESC_UNCORRECTABLE)])
+    .uncorrectable({
+      u_bufmgr.g_reader[2].u_reader.uncorrectable,
+      u_bufmgr.g_reader[1].u_reader.uncorrectable,
+      u_bufmgr.g_reader[0].u_reader.uncorrectable
+    } | {
+      u_bufmgr.g_reader[2].u_reader.resp_valid && u_bufmgr.g_reader[2].u_reader.resp_bad,
+      u_bufmgr.g_reader[1].u_reader.resp_valid && u_bufmgr.g_reader[1].u_reader.resp_bad,
+      u_bufmgr.g_reader[0].u_reader.resp_valid && u_bufmgr.g_reader[0].u_reader.resp_bad
+    })
 );

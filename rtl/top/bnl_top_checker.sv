@@ -28,8 +28,8 @@ module bnl_top_checker
     input logic          [NumXgmii-1:0]                stat_tx,
     input frame_status_e [NumXgmii-1:0]                stat_status,
     input logic          [NumXgmii-1:0]                no_buffer,
-    // UNCORRECTABLE BUFFER WORD OR DESCRIPTOR
-    input logic                                        uncorrectable
+    // READER MET AN UNCORRECTABLE LINE OR A BAD DESCRIPTOR
+    input logic          [NumXgmii-1:0]                uncorrectable
 );
 
   localparam int AdmitPortCycles = 96;
@@ -72,7 +72,6 @@ module bnl_top_checker
   // follows the shortest frame written to the buffer so far.
   int unsigned source_stored[NumPorts];
   int unsigned smallest;
-  logic errored;
 
   always @(posedge clk_core) begin
     if (rst_core) begin
@@ -87,13 +86,11 @@ module bnl_top_checker
         source_stored[wr_source] <= source_stored[wr_source] + int'(wr_bytes);
       end
     end
-    if (uncorrectable) errored <= 1'b1;
   end
 
   initial begin
     foreach (source_stored[s]) source_stored[s] = 0;
     smallest = MaxStoredBytes;
-    errored  = 1'b0;
   end
 
   for (genvar p = 0; p < NumXgmii; p++) begin : g_port
@@ -162,8 +159,8 @@ module bnl_top_checker
     // count starts again from zero. A frame in flight then that is still sent
     // later is taken off a count that does not hold it, which can only lower
     // the count. A frame cut short by an uncorrectable buffer word, or given
-    // up on a bad descriptor, is outside the bound, so the check ends for
-    // the rest of the run at the first one.
+    // up on a bad descriptor, is outside the bound, so the port's check ends
+    // for the rest of the run at the first one its reader meets.
     int unsigned taken;
     int unsigned taken_base;
     int unsigned sent_base;
@@ -188,13 +185,20 @@ module bnl_top_checker
       sent_base = 0;
     end
 
-    int past_queues_max;
-    int bound;
+    int   past_queues_max;
+    int   bound;
+    logic errored;
+
+    // A reader read during a core reset holds no frame, as after a random start.
+    always @(posedge clk_core) begin
+      if (!rst_core && uncorrectable[p]) errored <= 1'b1;
+    end
 
     assign bound = frames_past_queues_bound(p, int'(smallest));
 
     initial begin
       past_queues_max = 0;
+      errored = 1'b0;
     end
 
     always @(posedge clk_core) begin
@@ -293,7 +297,7 @@ module bnl_top_checker
     final begin
       $display(
           "bnl_top_checker: port %0d at most %0d frames past its queues (bound %0d%s), %0d admissions timed (%s), latest %0d port cycles after the last word",
-          p, past_queues_max, bound, errored ? ", checked until an uncorrectable word" : "",
+          p, past_queues_max, bound, errored ? ", checked until an uncorrectable read" : "",
           checked, !armed ? "never matched" : lost ? "matching given up" : "matched to the end",
           latency_max);
     end
