@@ -22,8 +22,17 @@ bind bnl_top bnl_top_checker u_checker (
     .stat_tx({port_stat[2].stat.tx, port_stat[1].stat.tx, port_stat[0].stat.tx}),
     .stat_status({port_stat[2].stat.status, port_stat[1].stat.status, port_stat[0].stat.status}),
     .no_buffer({
-      bufmgr_events.inc[2*MibPerPort+int'(MIB_NO_BUFFER)],
-      bufmgr_events.inc[1*MibPerPort+int'(MIB_NO_BUFFER)],
-      bufmgr_events.inc[0*MibPerPort+int'(MIB_NO_BUFFER)]
+      bufmgr_events.inc[2*bnl_pkg::MibPerPort+int'(bnl_pkg::MIB_NO_BUFFER)],
+      bufmgr_events.inc[1*bnl_pkg::MibPerPort+int'(bnl_pkg::MIB_NO_BUFFER)],
+      bufmgr_events.inc[0*bnl_pkg::MibPerPort+int'(bnl_pkg::MIB_NO_BUFFER)]
+    }),
+    .uncorrectable({
+      u_bufmgr.g_reader[2].u_reader.uncorrectable,
+      u_bufmgr.g_reader[1].u_reader.uncorrectable,
+      u_bufmgr.g_reader[0].u_reader.uncorrectable
+    } | {
+      u_bufmgr.g_reader[2].u_reader.resp_valid && u_bufmgr.g_reader[2].u_reader.resp_bad,
+      u_bufmgr.g_reader[1].u_reader.resp_valid && u_bufmgr.g_reader[1].u_reader.resp_bad,
+      u_bufmgr.g_reader[0].u_reader.resp_valid && u_bufmgr.g_reader[0].u_reader.resp_bad
     })
 );
