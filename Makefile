@@ -46,9 +46,12 @@ lint: $(BUILDS:%=lint-%) lint-docs
 lint-docs:
 	$(PYTHON) dv/scripts/check_docs.py $(DOCS)
 
+# slang reads each build a second time with the bound checkers, so that the
+# bind files and checkers are held to the same rules.
 lint-%:
 	verilator --lint-only -Wall -f rtl/build/$*.f --top-module bnl_top
 	slang -f rtl/build/$*.f --top bnl_top -Werror
+	slang -f rtl/build/$*.f -f rtl/bnl_checkers.f --top bnl_top -Werror
 
 # SIMULATION
 # Every test ends on its own cycle watchdog. The wall-clock limit only guards
