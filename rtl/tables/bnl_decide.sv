@@ -298,15 +298,6 @@ module bnl_decide
     end
   end
 
-  // Only the drop lookup limits its hits by time, and only the node result
-  // reports uncorrectable ways read.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic node_res_stale;
-  logic drop_res_damaged;
-  logic proxy_res_stale;
-  logic proxy_res_damaged;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // ENGINE EVENTS
   logic node_corrected;
   logic node_uncorrectable;
@@ -345,7 +336,8 @@ module bnl_decide
       .KeyW      (NodeKeyW),
       .PayloadW  (NodeDataW),
       .Entries   (NodeEntries),
-      .WriteDelay(NodeWrite - NodeRead)
+      .WriteDelay(NodeWrite - NodeRead),
+      .StaleKeyW (0)
   ) u_node_table (
       .clk            (clk),
       .rst            (rst),
@@ -371,7 +363,9 @@ module bnl_decide
       .res_key        (node_res_key),
       .res_data       (node_res_data),
       .res_stamp      (node_res_stamp),
-      .res_stale      (node_res_stale),
+      /* verilator lint_off PINCONNECTEMPTY */  // not built at StaleKeyW 0
+      .res_stale      (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .res_damaged    (node_res_damaged),
       .fix_valid      (node_fix_valid),
       .fix_bank       (node_fix_bank),
@@ -504,11 +498,12 @@ module bnl_decide
   coarse_t drop_wb_stamp;
 
   bnl_hash_table #(
-      .KeyW      (DropKeyW),
-      .PayloadW  (DropDataW),
-      .Entries   (DropEntries),
-      .WriteDelay(DropWrite - LateRead),
-      .StaleKeyW (DropHashW)
+      .KeyW         (DropKeyW),
+      .PayloadW     (DropDataW),
+      .Entries      (DropEntries),
+      .WriteDelay   (DropWrite - LateRead),
+      .StaleKeyW    (DropHashW),
+      .ReportDamaged(1'b0)
   ) u_drop_table (
       .clk            (clk),
       .rst            (rst),
@@ -535,7 +530,9 @@ module bnl_decide
       .res_data       (drop_res_data),
       .res_stamp      (drop_res_stamp),
       .res_stale      (drop_res_stale),
-      .res_damaged    (drop_res_damaged),
+      /* verilator lint_off PINCONNECTEMPTY */  // not built
+      .res_damaged    (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .fix_valid      (drop_fix_valid),
       .fix_bank       (drop_fix_bank),
       .fix_set        (drop_fix_set),
@@ -570,10 +567,12 @@ module bnl_decide
   coarse_t proxy_wb_stamp;
 
   bnl_hash_table #(
-      .KeyW      (ProxyKeyW),
-      .PayloadW  (ProxyDataW),
-      .Entries   (ProxyEntries),
-      .WriteDelay(ProxyWrite - LateRead)
+      .KeyW         (ProxyKeyW),
+      .PayloadW     (ProxyDataW),
+      .Entries      (ProxyEntries),
+      .WriteDelay   (ProxyWrite - LateRead),
+      .StaleKeyW    (0),
+      .ReportDamaged(1'b0)
   ) u_proxy_table (
       .clk            (clk),
       .rst            (rst),
@@ -599,8 +598,10 @@ module bnl_decide
       .res_key        (proxy_res_key),
       .res_data       (proxy_res_data),
       .res_stamp      (proxy_res_stamp),
-      .res_stale      (proxy_res_stale),
-      .res_damaged    (proxy_res_damaged),
+      /* verilator lint_off PINCONNECTEMPTY */  // not built
+      .res_stale      (),
+      .res_damaged    (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .fix_valid      (proxy_fix_valid),
       .fix_bank       (proxy_fix_bank),
       .fix_set        (proxy_fix_set),

@@ -7,7 +7,8 @@ module bnl_hash_table
     parameter int PayloadW = 16,
     parameter int Entries = 512,
     parameter int WriteDelay = 9,  // read cycle to write cycle, odd
-    parameter int StaleKeyW = KeyW,  // low key bits that find entries older than op_since
+    parameter int StaleKeyW = KeyW,  // low key bits that find entries older than op_since, 0 for none
+    parameter bit ReportDamaged = 1'b1,  // else res_damaged is 0
     localparam int Sets = Entries / (TableBanks * TableWays),
     localparam int SetW = (Sets > 1) ? $clog2(Sets) : 1,
     localparam int WayW = 1 + KeyW + PayloadW + CoarseW,  // {stamp, data, key, valid}
@@ -31,7 +32,7 @@ module bnl_hash_table
     input logic [TableBanks-1:0][SetW-1:0] op_sets,
     input table_bank_t op_bank,
     input table_way_t op_way,
-    input logic op_since_on,  // a hit needs a stamp from op_since on
+    input logic op_since_on,  // a hit needs a stamp from op_since on, unused at StaleKeyW 0
     input coarse_t op_since,
 
     // RESULT, ResultDelay CYCLES AFTER THE READ
@@ -88,8 +89,6 @@ module bnl_hash_table
     logic [TableBanks-1:0][SetW-1:0] sets;
     table_bank_t bank;
     table_way_t way;
-    logic since_on;
-    coarse_t since;
   } op_t;
 
   // Context of the target bank, held from the result to the write-back.
@@ -123,9 +122,7 @@ module bnl_hash_table
         key: op_key,
         sets: op_sets,
         bank: op_bank,
-        way: op_way,
-        since_on: op_since_on,
-        since: op_since
+        way: op_way
     };
     for (int s = 1; s < Stages; s++) stage_op[s] <= stage_op[s-1];
   end
@@ -287,36 +284,27 @@ module bnl_hash_table
   // the adders rather than before them.
   logic [NumEntries-1:0] read_usable;
   logic [NumEntries-1:0] read_match;
-  logic [NumEntries-1:0] read_near;
   coarse_t [NumEntries-1:0] read_age;
   logic [TableWays-1:0] late_usable;
   logic [TableWays-1:0] late_match;
-  logic [TableWays-1:0] late_near;
   coarse_t [TableWays-1:0] late_age;
 
   always_comb begin
     for (int e = 0; e < NumEntries; e++) begin
       read_usable[e] = read_way_q[e].valid && !read_double_q[e];
       read_match[e] = read_usable[e] && read_way_q[e].key == stage_op[2].key;
-      read_near[e] = read_usable[e]
-          && read_way_q[e].key[StaleKeyW-1:0] == stage_op[2].key[StaleKeyW-1:0];
       read_age[e] = now - read_way_q[e].stamp;
     end
     for (int w = 0; w < TableWays; w++) begin
       late_usable[w] = late_ways[w].valid && !late_double[w];
       late_match[w] = late_usable[w] && late_ways[w].key == stage_op[2].key;
-      late_near[w] = late_usable[w]
-          && late_ways[w].key[StaleKeyW-1:0] == stage_op[2].key[StaleKeyW-1:0];
       late_age[w] = now - late_ways[w].stamp;
     end
   end
 
   logic [NumEntries-1:0] usable_q;
   logic [NumEntries-1:0] match_q;
-  logic [NumEntries-1:0] near_q;  // same low key bits
   coarse_t [NumEntries-1:0] age_q;
-  coarse_t since_age_q;
-  logic damaged_q;
   way_t [NumEntries-1:0] way_s4;
   logic [NumEntries-1:0] single_s4;
   logic [NumEntries-1:0] double_s4;
@@ -327,17 +315,13 @@ module bnl_hash_table
         if (late_forward[e/TableWays]) begin
           usable_q[e] <= late_usable[e%TableWays];
           match_q[e]  <= late_match[e%TableWays];
-          near_q[e]   <= late_near[e%TableWays];
           age_q[e]    <= late_age[e%TableWays];
         end else begin
           usable_q[e] <= read_usable[e];
           match_q[e]  <= read_match[e];
-          near_q[e]   <= read_near[e];
           age_q[e]    <= read_age[e];
         end
       end
-      since_age_q <= now - stage_op[2].since;
-      damaged_q   <= |double_q;
       way_s4    <= way_q;
       single_s4 <= single_q;
       double_s4 <= double_q;
@@ -349,8 +333,6 @@ module bnl_hash_table
   logic [NumEntries-1:0] expired_q;
   logic [NumEntries-1:0] hit_q;
   logic [NumEntries-1:0] stale_match_q;
-  logic [NumEntries-1:0] older_q;
-  logic damaged_s5;
   logic [TableBanks-1:0][FreeCountW-1:0] free_count_q;
   table_way_t [TableBanks-1:0] oldest_way_q;
   coarse_t [TableBanks-1:0] oldest_age_q;
@@ -368,16 +350,64 @@ module bnl_hash_table
     end
   end
 
+  // STALE-KEY MATCH
   // An entry stamped before op_since takes no part in the lookup. A since in
-  // the future (age with the top bit set) leaves nothing to hit.
+  // the future (age with the top bit set) leaves nothing to hit. Such an entry
+  // that is live and has the same low key bits (older_q) is the target when
+  // no entry of the key is found.
   logic [NumEntries-1:0] recent_now;
-  logic [NumEntries-1:0] older_now;
+  logic [NumEntries-1:0] older_q;
 
-  always_comb begin
-    for (int e = 0; e < NumEntries; e++) begin
-      recent_now[e] = !stage_op[3].since_on || (!since_age_q[CoarseW-1] && age_q[e] <= since_age_q);
-      older_now[e] = near_q[e] && live_now[e] && !recent_now[e];
+  if (StaleKeyW > 0) begin : g_stale
+    logic [3:0] since_on_q;
+    coarse_t [2:0] since_q;
+    logic [NumEntries-1:0] read_near;
+    logic [TableWays-1:0] late_near;
+    logic [NumEntries-1:0] near_q;
+    coarse_t since_age_q;
+    logic [NumEntries-1:0] older_now;
+
+    always_ff @(posedge clk) begin
+      since_on_q <= {since_on_q[2:0], op_since_on};
+      since_q    <= {since_q[1:0], op_since};
     end
+
+    always_comb begin
+      for (int e = 0; e < NumEntries; e++) begin
+        read_near[e] = read_usable[e]
+            && read_way_q[e].key[StaleKeyW-1:0] == stage_op[2].key[StaleKeyW-1:0];
+      end
+      for (int w = 0; w < TableWays; w++) begin
+        late_near[w] = late_usable[w]
+            && late_ways[w].key[StaleKeyW-1:0] == stage_op[2].key[StaleKeyW-1:0];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (stage_valid[2]) begin
+        for (int e = 0; e < NumEntries; e++) begin
+          near_q[e] <= late_forward[e/TableWays] ? late_near[e%TableWays] : read_near[e];
+        end
+        since_age_q <= now - since_q[2];
+      end
+    end
+
+    always_comb begin
+      for (int e = 0; e < NumEntries; e++) begin
+        recent_now[e] = !since_on_q[3] || (!since_age_q[CoarseW-1] && age_q[e] <= since_age_q);
+        older_now[e]  = near_q[e] && live_now[e] && !recent_now[e];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (stage_valid[3]) older_q <= older_now;
+    end
+  end else begin : g_no_stale
+    logic unused_since;
+
+    assign unused_since = ^{op_since_on, op_since};
+    assign recent_now = '1;
+    assign older_q = '0;
   end
 
   // Oldest live way of a bank in two compare levels.
@@ -415,8 +445,6 @@ module bnl_hash_table
       expired_q     <= expired_now;
       hit_q         <= match_q & live_now & recent_now;
       stale_match_q <= match_q & ~(live_now & recent_now);
-      older_q       <= older_now;
-      damaged_s5    <= damaged_q;
       for (int b = 0; b < TableBanks; b++) begin
         free_count_q[b] <= FreeCountW'($countones(~live_now[b*TableWays+:TableWays]));
       end
@@ -498,8 +526,6 @@ module bnl_hash_table
 
   // Only the target bank's ways go on, since only they are written back.
   logic target_hit_q;
-  logic target_older_q;
-  logic damaged_s6;
   table_bank_t target_bank_q;
   table_way_t target_way_q;
   logic [TableBanks-1:0] error_banks_q;
@@ -512,8 +538,6 @@ module bnl_hash_table
   always_ff @(posedge clk) begin
     if (stage_valid[4]) begin
       target_hit_q  <= target_hit;
-      target_older_q <= target_older;
-      damaged_s6    <= damaged_s5;
       target_bank_q <= target_bank;
       target_way_q  <= target_way;
       for (int b = 0; b < TableBanks; b++) begin
@@ -573,8 +597,6 @@ module bnl_hash_table
       res_key         <= target_entry.key;
       res_data        <= target_entry.data;
       res_stamp       <= target_entry.stamp;
-      res_stale       <= target_older_q;
-      res_damaged     <= damaged_s6;
       fix_bank        <= '0;
       fix_set         <= '0;
       for (int b = TableBanks - 1; b >= 0; b--) begin
@@ -584,6 +606,38 @@ module bnl_hash_table
         end
       end
     end
+  end
+
+  // RESULT FLAGS
+  // The stale flag goes with the target way. The damaged flag reports an
+  // uncorrectable way anywhere in the read.
+  if (StaleKeyW > 0) begin : g_stale_result
+    logic target_older_q;
+
+    always_ff @(posedge clk) begin
+      if (stage_valid[4]) target_older_q <= target_older;
+      if (stage_valid[5]) res_stale <= target_older_q;
+    end
+  end else begin : g_no_stale_result
+    logic unused_older;
+
+    assign unused_older = target_older;
+    assign res_stale = 1'b0;
+  end
+
+  if (ReportDamaged) begin : g_damaged
+    logic damaged_s4;
+    logic damaged_s5;
+    logic damaged_s6;
+
+    always_ff @(posedge clk) begin
+      if (stage_valid[2]) damaged_s4 <= |double_q;
+      if (stage_valid[3]) damaged_s5 <= damaged_s4;
+      if (stage_valid[4]) damaged_s6 <= damaged_s5;
+      if (stage_valid[5]) res_damaged <= damaged_s6;
+    end
+  end else begin : g_no_damaged
+    assign res_damaged = 1'b0;
   end
 
   // HOLD UNTIL THE WRITE-BACK

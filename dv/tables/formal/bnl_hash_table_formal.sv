@@ -254,10 +254,12 @@ module bnl_hash_table_formal
   end
 
   bnl_hash_table #(
-      .KeyW      (KeyW),
-      .PayloadW  (PayloadW),
-      .Entries   (Entries),
-      .WriteDelay(WriteDelay)
+      .KeyW         (KeyW),
+      .PayloadW     (PayloadW),
+      .Entries      (Entries),
+      .WriteDelay   (WriteDelay),
+      .StaleKeyW    ((NodeTiming || ProxyTiming) ? 0 : KeyW),
+      .ReportDamaged(NodeTiming)
   ) dut (
       .clk            (clk),
       .rst            (rst),
