@@ -174,9 +174,9 @@ PNR_KEPT_MODULES := bnl_port bnl_tsu bnl_ingress bnl_bufmgr bnl_decide bnl_hash_
   bnl_editor bnl_sup bnl_mgmt
 PNR_UNITS ?= tsu:bnl_tsu sup:bnl_sup ingress:bnl_ingress port_lan:bnl_port__30a1cd59 \
   port_interlink:bnl_port__2878cced editor:bnl_editor mgmt:bnl_mgmt \
-  drop_table:bnl_hash_table__2b2e41c8 bufmgr:bnl_bufmgr fwd:bnl_fwd \
-  node_table:bnl_hash_table__fc469438 decide:bnl_decide
-PNR_FULL_UNITS ?= proxy_table_full:bnl_hash_table__6070d005
+  drop_table:bnl_hash_table__4ab1337b bufmgr:bnl_bufmgr fwd:bnl_fwd \
+  node_table:bnl_hash_table__9a0b3a11 decide:bnl_decide
+PNR_FULL_UNITS ?= proxy_table_full:bnl_hash_table__3031a82d
 pnr:
 	$(SYNTH_SCRIPT) pnr build/synth/units $(PNR_KEPT_MODULES)
 	$(SYNTH_SCRIPT) default build/synth/units_full $(PNR_KEPT_MODULES)
@@ -194,11 +194,11 @@ EQ_PNR_DIR ?= build/pnr
 EQ_UNITS ?= tsu:bnl_tsu sup:bnl_sup ingress:bnl_ingress \
   port_lan:bnl_port__30a1cd59:PortIndex=0 port_lan:bnl_port__30a1cd59:PortIndex=1 \
   port_interlink:bnl_port__2878cced:PortIndex=2 editor:bnl_editor mgmt:bnl_mgmt \
-  drop_table:bnl_hash_table__2b2e41c8:Entries=1024,KeyW=72,PayloadW=1,WriteDelay=13,StaleKeyW=64 \
+  drop_table:bnl_hash_table__4ab1337b:Entries=1024,KeyW=72,PayloadW=1,WriteDelay=13,StaleKeyW=64,ReportDamaged=0 \
   bufmgr:bnl_bufmgr fwd:bnl_fwd \
-  node_table:bnl_hash_table__fc469438:Entries=256,KeyW=48,PayloadW=182,WriteDelay=11 \
+  node_table:bnl_hash_table__9a0b3a11:Entries=256,KeyW=48,PayloadW=182,WriteDelay=11,StaleKeyW=0 \
   decide:bnl_decide
-EQ_FULL_UNITS ?= proxy_table_full:bnl_hash_table__6070d005:Entries=512,KeyW=48,PayloadW=16,WriteDelay=9
+EQ_FULL_UNITS ?= proxy_table_full:bnl_hash_table__3031a82d:Entries=512,KeyW=48,PayloadW=16,WriteDelay=9,StaleKeyW=0,ReportDamaged=0
 eq:
 	rm -f build/eq/summary.txt
 	status=0; \
