@@ -1,6 +1,9 @@
 #!/usr/bin/env bash
-# Usage: tools/eq.sh PNR_DIR NAME:MODULE[:PARAMETER=VALUE,..] ..
+# Usage: tools/eq.sh PNR_DIR NAME:MODULE[:PARAMETER=VALUE,..[:BOX,..]] ..
 # NAME is the run of make pnr in PNR_DIR/NAME, MODULE its top in the routed netlist.
+# The modules named as BOX are black boxes of the reference. Their instances
+# were left out of the unit, and PNR_DIR/NAME/NAME_assembled.v puts them back
+# around the routed netlist.
 set -uo pipefail
 pnr=$(readlink -f "${1:?place-and-route folder}")
 shift
@@ -34,7 +37,7 @@ quoted_list() {
 }
 
 for unit in "$@"; do
-  IFS=: read -r name module parameters <<< "$unit"
+  IFS=: read -r name module parameters boxes <<< "$unit"
   rtl_module=${module%%__*}
   work=$out_dir/$name${parameters:+_${parameters//[=,]/_}}
   netlist=$pnr/$name/results/asap7/$name/base/6_final.v
@@ -49,6 +52,9 @@ for unit in "$@"; do
   macro_args=()
   for lib in $macros; do
     macro_args+=(--lib "$lib")
+  done
+  for box in ${boxes//,/ }; do
+    macro_args+=(--blackbox "$box")
   done
   if ! gatesyn ref --top "$rtl_module" "${parameter_args[@]}" -D BNL_MACRO_RAMS -f "rtl/build/$build.f" \
     rtl/common/bnl_ram_sp_macro.sv rtl/common/bnl_ram_1r1w_macro.sv "${macro_args[@]}" \
@@ -118,24 +124,51 @@ for unit in "$@"; do
   awk '/^[ \t]*(TAPCELL|FILLER|DECAP)[A-Za-z0-9_]*[ \t]/ { skip = 1 }
     !skip { print }
     skip && /\);/ { skip = 0 }' "$netlist" > "$work/in/net.v"
+  candidate_netlists="'in/net.v'"
+  candidate_top=$module
+
+  # Boxes put back around the routed netlist, each under the name that the
+  # reference gives the box of its instance
+  if [ -n "$boxes" ]; then
+    assembled=$pnr/$name/${name}_assembled.v
+    if [ ! -f "$assembled" ]; then
+      echo "$unit FAIL no $assembled" | tee -a "$summary"
+      status=1
+      continue
+    fi
+    cp "$assembled" "$work/in/assembled.v"
+    box_pattern=$(sed 's/,/|/g' <<< "$boxes")
+    renamed=0
+    while read -r box instance; do
+      sed -i -E "s/^  ($box_pattern)(__[A-Za-z0-9_]+)? $instance \(/  $box $instance (/" "$work/in/assembled.v"
+      renamed=$((renamed + 1))
+    done < <(sed -nE "s/^\s*(($box_pattern)(__[A-Za-z0-9_]+)?)\s+(\S+)\s*\(.*/\1 \4/p" "$work/in/ref.v")
+    left=$(grep -cE "^  ($box_pattern)(__[A-Za-z0-9_]+)? \S+ \(" "$work/in/assembled.v")
+    if [ "$renamed" -eq 0 ] || [ "$left" -ne "$renamed" ]; then
+      echo "$unit FAIL $renamed boxes in the reference, $left in $assembled" | tee -a "$summary"
+      status=1
+      continue
+    fi
+    candidate_netlists="'in/net.v', 'in/assembled.v'"
+    candidate_top=${module}_assembled
+  fi
+  golden_files="'in/ref.v', 'in/ref.v.boxes'"
+  candidate_files="$candidate_netlists, 'in/ref.v.boxes'"
+  golden_top=$rtl_module
 
   # From reset, each side is wrapped in a view whose data outputs read as zero
   # while their valid is low, as the interface leaves them open then.
-  golden_files="'in/ref.v', 'in/ref.v.boxes'"
-  candidate_files="'in/net.v', 'in/ref.v.boxes'"
-  golden_top=$rtl_module
-  candidate_top=$module
   if [ "$mode" = reset ]; then
     if ! python3 tools/eq_view.py "$work/in/ref.v" "$rtl_module" "$rtl_module" "$output_list" \
       "$work/in/view_ref.v" > "$work/view.txt" ||
-      ! python3 tools/eq_view.py "$work/in/ref.v" "$rtl_module" "$module" "$output_list" \
+      ! python3 tools/eq_view.py "$work/in/ref.v" "$rtl_module" "$candidate_top" "$output_list" \
       "$work/in/view_net.v" >> "$work/view.txt"; then
       echo "$unit FAIL view of the outputs not written: $(paste -sd ';' "$work/view.txt")" | tee -a "$summary"
       status=1
       continue
     fi
     golden_files="'in/ref.v', 'in/view_ref.v', 'in/ref.v.boxes'"
-    candidate_files="'in/net.v', 'in/view_net.v', 'in/ref.v.boxes'"
+    candidate_files="$candidate_netlists, 'in/view_net.v', 'in/ref.v.boxes'"
     golden_top=${rtl_module}_view
     candidate_top=${rtl_module}_view
   fi

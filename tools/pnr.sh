@@ -1,7 +1,9 @@
 #!/usr/bin/env bash
-# Usage: tools/pnr.sh NETLIST NAME:MODULE ..
+# Usage: tools/pnr.sh NETLIST NAME:MODULE[:APART,..] ..
 # Each unit is cut out of the hierarchical netlist and taken through the
-# OpenROAD flow scripts on laypnr, then its reports are checked.
+# OpenROAD flow scripts on laypnr, then its reports are checked. The instances
+# of the modules after the second colon stay out of the unit, and their nets
+# become its ports (NAME_assembled.v puts them back for make eq).
 set -uo pipefail
 netlist=${1:?hierarchical netlist}
 shift
@@ -10,12 +12,19 @@ root=$PWD
 status=0
 
 for unit in "$@"; do
-  name=${unit%%:*}
-  module=${unit#*:}
+  IFS=: read -r name module apart <<< "$unit"
   work=$root/build/pnr/$name
   rm -rf "$work"
   mkdir -p "$work"
-  python3 tools/unit_netlist.py "$netlist" "$module" > "$work/$name.v" || { status=1; continue; }
+  cut_args=()
+  if [ -n "$apart" ]; then
+    cut_args=(--apart ${apart//,/ } --assembled "$work/${name}_assembled.v")
+  fi
+  python3 tools/unit_netlist.py "$netlist" "$module" "${cut_args[@]}" > "$work/$name.v" || {
+    echo "FAIL $name: netlist not cut"
+    status=1
+    continue
+  }
 
   start=$(date +%s)
   make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
