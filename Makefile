@@ -165,8 +165,10 @@ synth-check:
 # Units of the place-and-route build, each laid out alone, smallest first.
 # PNR_UNITS may name a subset, as NAME:MODULE of the hierarchical netlist. The
 # module names with a suffix are the variants that synthesis writes of a
-# module with more than one set of parameters. The decision pipeline is laid
-# out flat with its three hashed tables. The proxy table is laid out at full
+# module with more than one set of parameters. A third field names modules
+# whose instances stay out of the unit, their nets becoming its ports. The
+# decision pipeline is laid out so, without its three hashed tables, which are
+# units of their own. The proxy table is laid out at full
 # size (PNR_FULL_UNITS), where its array maps onto RAM macros and it has fewer
 # cells than at the reduced size. The forwarding unit is too, but its full-size
 # run did not route clean in three attempts, so it stays at the reduced size.
@@ -175,7 +177,7 @@ PNR_KEPT_MODULES := bnl_port bnl_tsu bnl_ingress bnl_bufmgr bnl_decide bnl_hash_
 PNR_UNITS ?= tsu:bnl_tsu sup:bnl_sup ingress:bnl_ingress port_lan:bnl_port__30a1cd59 \
   port_interlink:bnl_port__2878cced editor:bnl_editor mgmt:bnl_mgmt \
   drop_table:bnl_hash_table__2b2e41c8 bufmgr:bnl_bufmgr fwd:bnl_fwd \
-  node_table:bnl_hash_table__fc469438 decide:bnl_decide
+  node_table:bnl_hash_table__fc469438 decide:bnl_decide:bnl_hash_table
 PNR_FULL_UNITS ?= proxy_table_full:bnl_hash_table__6070d005
 pnr:
 	$(SYNTH_SCRIPT) pnr build/synth/units $(PNR_KEPT_MODULES)
@@ -186,10 +188,11 @@ pnr:
 	exit $$status
 
 # Each routed unit of make pnr against its RTL, as
-# NAME:MODULE[:PARAMETER=VALUE,..]. Both LAN ports share one netlist, which is
-# checked at the parameters of each. The hashed tables take the sizes that the
-# decision pipeline gives them in their build, and the units of PNR_FULL_UNITS
-# are checked against the full-size build.
+# NAME:MODULE[:PARAMETER=VALUE,..[:BOX,..]]. Both LAN ports share one netlist,
+# which is checked at the parameters of each. The hashed tables take the sizes
+# that the decision pipeline gives them in their build, and the units of
+# PNR_FULL_UNITS are checked against the full-size build. The decision
+# pipeline is checked with its tables as black boxes, compared at their pins.
 EQ_PNR_DIR ?= build/pnr
 EQ_UNITS ?= tsu:bnl_tsu sup:bnl_sup ingress:bnl_ingress \
   port_lan:bnl_port__30a1cd59:PortIndex=0 port_lan:bnl_port__30a1cd59:PortIndex=1 \
@@ -197,7 +200,7 @@ EQ_UNITS ?= tsu:bnl_tsu sup:bnl_sup ingress:bnl_ingress \
   drop_table:bnl_hash_table__2b2e41c8:Entries=1024,KeyW=72,PayloadW=1,WriteDelay=13,StaleKeyW=64 \
   bufmgr:bnl_bufmgr fwd:bnl_fwd \
   node_table:bnl_hash_table__fc469438:Entries=256,KeyW=48,PayloadW=182,WriteDelay=11 \
-  decide:bnl_decide
+  decide:bnl_decide::bnl_hash_table
 EQ_FULL_UNITS ?= proxy_table_full:bnl_hash_table__6070d005:Entries=512,KeyW=48,PayloadW=16,WriteDelay=9
 eq:
 	rm -f build/eq/summary.txt
