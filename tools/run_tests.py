@@ -234,6 +234,9 @@ def main():
     parser.add_argument("--stop-on-fail", action="store_true",
                         help="run the tests in the order given and stop at the first that "
                         "fails or does not build")
+    parser.add_argument("--stop-at-error", action="store_true",
+                        help="end each simulation at its first error, as a failing test "
+                        "is then decided")
     parser.add_argument("--threads", type=int, default=1,
                         help="simulator threads per test; one, as the jobs fill the cores")
     parser.add_argument("--cache", default="",
@@ -254,6 +257,8 @@ def main():
     cache = os.path.abspath(arguments.cache or os.path.join(arguments.build, "cache"))
     options = ["--threads", str(arguments.threads), "--build-threads", str(arguments.threads),
                "--cache", cache]
+    if arguments.stop_at_error:
+        options += ["--stop-after-errors", "1"]
 
     # Run times of earlier runs in this build folder order the queue
     durations_path = os.path.join(arguments.build, "durations.json")
