@@ -2,7 +2,8 @@
 """Apply each mutant of mutants.tsv to a copy of the repository and run its tests.
 
 A mutant is killed when a test that passes on the design fails on the copy, and its
-run stops at that first failing test. A copy that does not build, or a run stopped by
+run stops at that first failing test. Each simulation ends at its first error, which
+already decides the kill. A copy that does not build, or a run stopped by
 the wall-clock limit, is reported as such and never counted as a kill.
 """
 import argparse
@@ -144,7 +145,7 @@ def run_mutant(row, build_root, timeout, times):
 
     command = [sys.executable, "tools/run_tests.py", "--jobs", "1", "--timeout", str(timeout),
                "--build", os.path.join(copy, "build", "test"), "--elab-first",
-               "--stop-on-fail"]
+               "--stop-on-fail", "--stop-at-error"]
     command += test_names(row["tests"])
     output, status, seconds, cpu = timed_run(command, copy)
     times[row["id"]] = (seconds, cpu)
