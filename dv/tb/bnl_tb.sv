@@ -42,9 +42,15 @@ module bnl_tb;
     forever #(LanAPeriod / 2) lan_a_clk = ~lan_a_clk;
   end
 
+  // A test may set LAN B's offset in ppm, positive for a faster clock (+lan_b_ppm).
+  realtime lan_b_period = LanBPeriod;
+
   initial begin
+    real lan_b_ppm;
+    if ($value$plusargs("lan_b_ppm=%f", lan_b_ppm))
+      lan_b_period = PortPeriod * (1.0 - lan_b_ppm * 1.0e-6);
     #1.91;
-    forever #(LanBPeriod / 2) lan_b_clk = ~lan_b_clk;
+    forever #(lan_b_period / 2) lan_b_clk = ~lan_b_clk;
   end
 
   initial begin
