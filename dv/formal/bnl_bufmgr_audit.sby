@@ -14,7 +14,7 @@ cover: depth 20
 timeout 600
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

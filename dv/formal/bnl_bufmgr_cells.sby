@@ -22,7 +22,7 @@ timeout 600
 
 [engines]
 bmc: abc bmc3
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 prove_cover: smtbmc yices
 cover: smtbmc yices
 
