@@ -311,6 +311,15 @@ def main():
     with open(os.path.join(arguments.build, "cpu_seconds.json"), "w") as handle:
         json.dump(cpu_times, handle, indent=1, sort_keys=True)
 
+    # A cache entry with a slow-form marker and no linked form runs the tests of its
+    # build in the simulator's slower form.
+    entries = os.listdir(cache) if os.path.isdir(cache) else []
+    for name in sorted(entries):
+        entry = name[:-len(".slow")]
+        if name.endswith(".slow") and entry + ".link" not in entries:
+            print(f"simulator cache: {entry} has no linked form, so the tests of its build run "
+                  "in the slower form")
+
     for test in scheduler.not_run:
         print(f"{'NOT RUN':14s} {test['name']:40s} stopped at the first failure")
     passed = sum(1 for _, ok in results if ok)
