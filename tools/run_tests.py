@@ -234,6 +234,9 @@ def main():
     parser.add_argument("--stop-on-fail", action="store_true",
                         help="run the tests in the order given and stop at the first that "
                         "fails or does not build")
+    parser.add_argument("--stop-at-error", action="store_true",
+                        help="end each simulation at its first error, as a failing test "
+                        "is then decided")
     parser.add_argument("--threads", type=int, default=1,
                         help="simulator threads per test; one, as the jobs fill the cores")
     parser.add_argument("--cache", default="",
@@ -254,6 +257,8 @@ def main():
     cache = os.path.abspath(arguments.cache or os.path.join(arguments.build, "cache"))
     options = ["--threads", str(arguments.threads), "--build-threads", str(arguments.threads),
                "--cache", cache]
+    if arguments.stop_at_error:
+        options += ["--stop-after-errors", "1"]
 
     # Run times of earlier runs in this build folder order the queue
     durations_path = os.path.join(arguments.build, "durations.json")
@@ -305,6 +310,15 @@ def main():
         json.dump(durations, handle, indent=1, sort_keys=True)
     with open(os.path.join(arguments.build, "cpu_seconds.json"), "w") as handle:
         json.dump(cpu_times, handle, indent=1, sort_keys=True)
+
+    # A cache entry with a slow-form marker and no linked form runs the tests of its
+    # build in the simulator's slower form.
+    entries = os.listdir(cache) if os.path.isdir(cache) else []
+    for name in sorted(entries):
+        entry = name[:-len(".slow")]
+        if name.endswith(".slow") and entry + ".link" not in entries:
+            print(f"simulator cache: {entry} has no linked form, so the tests of its build run "
+                  "in the slower form")
 
     for test in scheduler.not_run:
         print(f"{'NOT RUN':14s} {test['name']:40s} stopped at the first failure")
