@@ -1457,94 +1457,32 @@ module bnl_tb;
   `include "bnl_tb_losses.svh"
   `include "bnl_tb_relearn.svh"
 
-  task automatic run_test(string name);
-    case (name)
-      "top_lan_to_interlink": test_lan_to_interlink();
-      "top_interlink_to_lans": test_interlink_to_lans();
-      "top_skew": test_skew();
-      "top_no_trailer": test_no_trailer();
-      "top_seq_wrap": test_seq_wrap();
-      "top_seq_restart": test_seq_restart();
-      "top_late_copy": test_late_copy();
-      "top_max_vlan": test_max_vlan();
-      "top_small_trailered": test_small_trailered();
-      "top_lan_length": test_lan_length();
-      "top_host": test_host();
-      "top_line_rate": test_line_rate();
-      "top_latency": test_latency();
-      "top_skew_line_rate": test_skew_line_rate();
-      "top_lan_b_dead": test_lan_b_dead();
-      "top_relearn": test_relearn();
-      "top_reset_core": test_reset("core", 20);
-      "top_reset_core_short": test_reset("core", 1);
-      "top_reset_bus": test_reset("bus", 20);
-      "top_reset_lan_a": test_reset("lan_a", 200);
-      "top_reset_lan_b_short": test_reset("lan_b", 1);
-      "top_reset_interlink": test_reset("interlink", 50);
-      "top_reset_interlink_short": test_reset("interlink", 1);
-      "top_reset_core_host": test_reset_host("core");
-      "top_reset_bus_host": test_reset_host("bus");
-      "top_pcap_cases": test_pcap_cases();
-      "top_supervision": test_supervision();
-      "top_admission_first_copy": test_admission_first_copy();
-      "top_ecc_buffer_double": test_ecc_buffer_double();
-      "top_ecc_buffer_single": test_ecc_buffer_single();
-      "top_ecc_descriptor": test_ecc_descriptor();
-      "top_ecc_descriptor_single": test_ecc_descriptor_single();
-      "top_ecc_next_pointer": test_ecc_next_pointer();
-      "top_ecc_table": test_ecc_table();
-      "top_ptp_residence": test_ptp_residence();
-      "top_lan_silent": test_lan_silent();
-      "top_restore_table_full": test_restore_table_full();
-      "top_fast_wrap": test_fast_wrap();
-      "top_supervision_tshark": test_supervision_tshark();
-      "top_commit_pending": test_commit_pending();
-      "top_bus_reset_counter_read": test_bus_reset_counter_read();
-      "top_ecc_next_pointer_single": test_ecc_next_pointer_single();
-      "top_round_robin": test_round_robin();
-      "top_table_done_irq": test_table_done_irq();
-      "top_bus_reset_idle_host": test_bus_reset_idle_host();
-      "top_egress_link_drop": test_egress_link_drop(0);
-      "top_egress_remote_fault": test_egress_link_drop(1);
-      "top_oversubscribed": test_oversubscribed();
-      "top_skew_evict": test_skew_evict();
-      "top_worst_rate": test_worst_rate();
-      "top_lan_b_fail_live": test_lan_fail_live(1);
-      "top_lan_a_fail_live": test_lan_fail_live(0);
-      "top_port_disable_lan": test_port_disable(0, 0);
-      "top_port_disable_lan_shared": test_port_disable(0, 1);
-      "top_port_disable_lan_b": test_port_disable(1, 0);
-      "top_port_disable_interlink": test_port_disable(2, 0);
-      "top_port_disable_brief": test_port_disable_brief();
-      "top_port_disable_receive": test_port_disable_receive();
-      "top_port_disable_host": test_port_disable_host();
-      "top_both_out_of_window": test_both_out_of_window();
-      "top_supervision_learning": test_supervision_learning();
-      "top_node_forget": test_node_forget();
-      "top_drop_forget": test_drop_forget();
-      "top_node_counts": test_node_counts();
-      "top_tables_full": test_tables_full();
-      "top_proxy_forget": test_proxy_forget();
-      "top_sup_lans_down": test_sup_lans_down();
-      "top_seq_core_reset": test_seq_core_reset();
-      "top_seq_refused_gap": test_seq_refused_gap();
-      "top_commit_traffic": test_commit_traffic();
-      "top_commit_threshold": test_commit_threshold();
-      "top_commit_max_len": test_commit_max_len();
-      "top_audit_traffic": test_audit_traffic();
-      "top_regs_access": test_regs_access();
-      "top_regs_unaligned": test_regs_unaligned();
-      "top_regs_shadow": test_regs_shadow();
-      "top_regs_same_cycle": test_regs_same_cycle();
-      "top_regs_counters": test_regs_counters();
-      "top_regs_rx_overflow": test_regs_rx_overflow();
-      "top_regs_flush_held_host": test_regs_flush_held_host();
-      "top_table_ops": test_table_ops();
-      "top_trailer_tags": test_trailer_tags();
-      "top_both_lose": test_both_lose();
-      "top_host_phase": test_host_phase();
-      default: $fatal(1, "unknown test %s", name);
-    endcase
+  // TEST DISPATCH
+  // A task is copied into the process that calls it, at every call, and the
+  // C++ model cannot split a process into several functions. The tests are
+  // therefore called from one initial block per group, so that no process
+  // holds them all and the coverage model compiles in parallel with
+  // optimization. A task that serves several tests is called once, with
+  // arguments set by the test name.
+  bit dispatch = 0;
+  string test_randstate;  // random state of the set-up, taken over by the test
+  int test_groups = 0;  // groups started
+  int groups_done = 0;  // groups that have run or passed over the test
+  int groups_passed = 0;  // groups that do not hold the test
+
+  // Each process draws its own random numbers, so the group that holds the
+  // test takes over the random state of the set-up and hands it back at the
+  // end. A test then draws the numbers it drew when it ran in one process.
+  task automatic start_group();
+    wait (dispatch);
+    process::self().set_randstate(test_randstate);
+  endtask
+
+  task automatic end_group();
+    string state;
+    state = process::self().get_randstate();
+    if (state != test_randstate) test_randstate = state;
+    groups_done++;
   endtask
 
   initial begin
@@ -1566,8 +1504,256 @@ module bnl_tb;
     end
     power_up();
     if ($value$plusargs("audit_interval=%d", audit_interval)) set_audit_interval(audit_interval);
-    run_test(test_name);
+    test_randstate = process::self().get_randstate();
+    dispatch = 1;
+    wait (groups_done == test_groups);
+    if (test_groups - groups_passed != 1) begin
+      $fatal(1, "test %s is held by %0d test groups", test_name, test_groups - groups_passed);
+    end
+    process::self().set_randstate(test_randstate);
     finish_test();
+  end
+
+  // PATHS AND RATES
+  initial begin
+    test_groups++;
+    start_group();
+    case (test_name)
+      "top_lan_to_interlink": test_lan_to_interlink();
+      "top_interlink_to_lans": test_interlink_to_lans();
+      "top_skew": test_skew();
+      "top_no_trailer": test_no_trailer();
+      "top_seq_wrap": test_seq_wrap();
+      "top_seq_restart": test_seq_restart();
+      "top_late_copy": test_late_copy();
+      "top_max_vlan": test_max_vlan();
+      "top_small_trailered": test_small_trailered();
+      "top_lan_length": test_lan_length();
+      "top_host": test_host();
+      "top_line_rate": test_line_rate();
+      "top_latency": test_latency();
+      "top_skew_line_rate": test_skew_line_rate();
+      "top_lan_b_dead": test_lan_b_dead();
+      "top_relearn": test_relearn();
+      default: groups_passed++;
+    endcase
+    end_group();
+  end
+
+  // RESETS, CAPTURED CASES AND SUPERVISION
+  initial begin
+    string domain;
+    string host_domain;
+    int cycles;
+    test_groups++;
+    start_group();
+    case (test_name)
+      "top_reset_core": begin
+        domain = "core";
+        cycles = 20;
+      end
+      "top_reset_core_short": begin
+        domain = "core";
+        cycles = 1;
+      end
+      "top_reset_bus": begin
+        domain = "bus";
+        cycles = 20;
+      end
+      "top_reset_lan_a": begin
+        domain = "lan_a";
+        cycles = 200;
+      end
+      "top_reset_lan_b_short": begin
+        domain = "lan_b";
+        cycles = 1;
+      end
+      "top_reset_interlink": begin
+        domain = "interlink";
+        cycles = 50;
+      end
+      "top_reset_interlink_short": begin
+        domain = "interlink";
+        cycles = 1;
+      end
+      "top_reset_core_host": host_domain = "core";
+      "top_reset_bus_host": host_domain = "bus";
+      "top_pcap_cases": test_pcap_cases();
+      "top_supervision": test_supervision();
+      "top_admission_first_copy": test_admission_first_copy();
+      default: groups_passed++;
+    endcase
+    if (domain != "") test_reset(domain, cycles);
+    if (host_domain != "") test_reset_host(host_domain);
+    end_group();
+  end
+
+  // MEMORY ERRORS
+  initial begin
+    test_groups++;
+    start_group();
+    case (test_name)
+      "top_ecc_buffer_double": test_ecc_buffer_double();
+      "top_ecc_buffer_single": test_ecc_buffer_single();
+      "top_ecc_descriptor": test_ecc_descriptor();
+      "top_ecc_descriptor_single": test_ecc_descriptor_single();
+      "top_ecc_next_pointer": test_ecc_next_pointer();
+      "top_ecc_table": test_ecc_table();
+      default: groups_passed++;
+    endcase
+    end_group();
+  end
+
+  // TIME, SILENCE AND RESTORE
+  initial begin
+    test_groups++;
+    start_group();
+    case (test_name)
+      "top_ptp_residence": test_ptp_residence();
+      "top_lan_silent": test_lan_silent();
+      "top_restore_table_full": test_restore_table_full();
+      "top_fast_wrap": test_fast_wrap();
+      "top_supervision_tshark": test_supervision_tshark();
+      default: groups_passed++;
+    endcase
+    end_group();
+  end
+
+  // CONTROL AND SCHEDULING
+  initial begin
+    test_groups++;
+    start_group();
+    case (test_name)
+      "top_commit_pending": test_commit_pending();
+      "top_bus_reset_counter_read": test_bus_reset_counter_read();
+      "top_ecc_next_pointer_single": test_ecc_next_pointer_single();
+      "top_round_robin": test_round_robin();
+      "top_table_done_irq": test_table_done_irq();
+      "top_bus_reset_idle_host": test_bus_reset_idle_host();
+      default: groups_passed++;
+    endcase
+    end_group();
+  end
+
+  // EGRESS AND LOAD
+  initial begin
+    int remote_fault;
+    int failed_port;
+    test_groups++;
+    remote_fault = -1;
+    failed_port  = -1;
+    start_group();
+    case (test_name)
+      "top_egress_link_drop": remote_fault = 0;
+      "top_egress_remote_fault": remote_fault = 1;
+      "top_oversubscribed": test_oversubscribed();
+      "top_skew_evict": test_skew_evict();
+      "top_worst_rate": test_worst_rate();
+      "top_lan_b_fail_live": failed_port = 1;
+      "top_lan_a_fail_live": failed_port = 0;
+      default: groups_passed++;
+    endcase
+    if (remote_fault >= 0) test_egress_link_drop(remote_fault[0]);
+    if (failed_port >= 0) test_lan_fail_live(failed_port);
+    end_group();
+  end
+
+  // PORT DISABLE
+  initial begin
+    int port;
+    bit shared;
+    test_groups++;
+    port   = -1;
+    shared = 0;
+    start_group();
+    case (test_name)
+      "top_port_disable_lan": port = 0;
+      "top_port_disable_lan_shared": begin
+        port   = 0;
+        shared = 1;
+      end
+      "top_port_disable_lan_b": port = 1;
+      "top_port_disable_interlink": port = 2;
+      "top_port_disable_brief": test_port_disable_brief();
+      "top_port_disable_receive": test_port_disable_receive();
+      "top_port_disable_host": test_port_disable_host();
+      default: groups_passed++;
+    endcase
+    if (port >= 0) test_port_disable(port, shared);
+    end_group();
+  end
+
+  // TABLE AGEING AND LIMITS
+  initial begin
+    test_groups++;
+    start_group();
+    case (test_name)
+      "top_both_out_of_window": test_both_out_of_window();
+      "top_supervision_learning": test_supervision_learning();
+      "top_node_forget": test_node_forget();
+      "top_drop_forget": test_drop_forget();
+      "top_node_counts": test_node_counts();
+      "top_tables_full": test_tables_full();
+      "top_proxy_forget": test_proxy_forget();
+      "top_sup_lans_down": test_sup_lans_down();
+      default: groups_passed++;
+    endcase
+    end_group();
+  end
+
+  // SEQUENCE, COMMIT AND AUDIT
+  initial begin
+    test_groups++;
+    start_group();
+    case (test_name)
+      "top_seq_core_reset": test_seq_core_reset();
+      "top_seq_refused_gap": test_seq_refused_gap();
+      "top_commit_traffic": test_commit_traffic();
+      "top_commit_threshold": test_commit_threshold();
+      "top_commit_max_len": test_commit_max_len();
+      "top_audit_traffic": test_audit_traffic();
+      default: groups_passed++;
+    endcase
+    end_group();
+  end
+
+  // REGISTERS
+  initial begin
+    test_groups++;
+    start_group();
+    case (test_name)
+      "top_regs_access": test_regs_access();
+      "top_regs_unaligned": test_regs_unaligned();
+      "top_regs_shadow": test_regs_shadow();
+      "top_regs_same_cycle": test_regs_same_cycle();
+      "top_regs_rx_overflow": test_regs_rx_overflow();
+      "top_regs_flush_held_host": test_regs_flush_held_host();
+      default: groups_passed++;
+    endcase
+    end_group();
+  end
+
+  // COUNTERS
+  initial begin
+    test_groups++;
+    start_group();
+    if (test_name == "top_regs_counters") test_regs_counters();
+    else groups_passed++;
+    end_group();
+  end
+
+  // TABLE ACCESS, TAGS AND LOSSES
+  initial begin
+    test_groups++;
+    start_group();
+    case (test_name)
+      "top_table_ops": test_table_ops();
+      "top_trailer_tags": test_trailer_tags();
+      "top_both_lose": test_both_lose();
+      "top_host_phase": test_host_phase();
+      default: groups_passed++;
+    endcase
+    end_group();
   end
 
 endmodule
