@@ -29,11 +29,15 @@ TARGET = 90.0
 VERILATOR_OPTIONS = ["--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line",
                      "--coverage-user", "-fno-dfg", "-Wno-fatal",
                      "--output-split", "20000", "--output-split-cfuncs", "2000"]
-CXX_OPTIMIZATION = ["OPT_FAST=-O1", "OPT_SLOW=-O1", "OPT_GLOBAL=-O1"]
+# The code that runs once at the start (constructors, coverage set-up and the
+# first settle) is compiled without optimization.
+CXX_OPTIMIZATION = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
-# The test sequence of a testbench is one coroutine, which Verilator cannot
-# split, and a file that large is compiled without optimization.
-LARGE_FILE = 4_000_000
+# The initial blocks of a testbench are coroutines, which Verilator cannot
+# split, so a file well above the split size holds a test sequence. At -O1 the
+# compiler takes about eight times as long over it, so it is compiled without
+# optimization, which hardly slows the runs.
+LARGE_FILE = 1_000_000
 
 # Line and branch points are placed only in the design. Testbench and checker
 # files keep their cover points and covergroups.
@@ -141,6 +145,21 @@ def cpu_seconds(cpu_file):
     return float(user) + float(system)
 
 
+def class_order(obj, top):
+    """The model's fast classes with those of the files built without
+    optimization last. The linker keeps the first copy of an inline library
+    function that several objects hold, and the unoptimized copies of the
+    queue and map functions made the runs a few percent slower."""
+    with open(os.path.join(obj, f"V{top}_classes.mk")) as handle:
+        match = re.search(r"^VM_CLASSES_FAST \+= \\\n((?:[ \t]+\S+ \\\n)*)", handle.read(), re.M)
+    if not match:
+        sys.exit(f"{obj}/V{top}_classes.mk: no list of fast classes")
+    names = [line.strip(" \t\\") for line in match.group(1).splitlines()]
+    large = {name for name in names if os.path.exists(os.path.join(obj, name + ".cpp"))
+             and os.path.getsize(os.path.join(obj, name + ".cpp")) > LARGE_FILE}
+    return [name for name in names if name not in large] + sorted(large)
+
+
 def build(key, build_dir, jobs, rules):
     """Verilates one testbench and compiles its model with make -j."""
     folder, file_list, top = key
@@ -160,7 +179,8 @@ def build(key, build_dir, jobs, rules):
         for pattern, lines, _ in rules:
             if lines:
                 handle.write(f'coverage_off -file "{pattern}" -lines {lines}\n')
-    state = dict(key=key, log=os.path.join(model, "build.log"), binary=os.path.join(obj, "model"))
+    state = dict(key=key, log=os.path.join(model, "build.log"), binary=os.path.join(obj, "model"),
+                 jobs=jobs)
 
     # Every model is built with the same options, so the Verilator runtime of the
     # first is copied into the others. The copies are newer than the makefiles,
@@ -174,6 +194,8 @@ def build(key, build_dir, jobs, rules):
               + CXX_OPTIMIZATION)]
     with open(state["log"], "w") as log:
         for step, folder, command in steps:
+            if step == "compile":
+                command = command + [f"VM_CLASSES_FAST={' '.join(class_order(obj, top))}"]
             started = time.time()
             cpu_file = os.path.join(model, f"{step}.cpu")
             log.write(" ".join(command) + "\n")
@@ -444,11 +466,14 @@ def main():
     pending = []
     lock = threading.Condition()
     building = [True]
+    busy = [0]
 
     def builder():
         try:
             for key in keys:
-                state = build(key, build_dir, arguments.jobs, rules)
+                with lock:
+                    jobs = max(1, arguments.jobs - busy[0])
+                state = build(key, build_dir, jobs, rules)
                 print(f"{'BUILT' if state['ok'] else 'BUILD ERROR':12s} {build_name(key):44s} "
                       f"verilate {state.get('verilate', 0):6.1f} s, "
                       f"C++ {state.get('compile', 0):7.1f} s", flush=True)
@@ -472,6 +497,7 @@ def main():
                 if not pending:
                     return
                 test = pending.pop()
+                busy[0] += 1
             try:
                 result = run(test, states[build_key(test)]["binary"], build_dir,
                              arguments.timeout)
@@ -483,6 +509,7 @@ def main():
                 result = dict(test=test, verdict="ERROR", data="", log=log, seconds=0.0, cpu=0.0)
             with lock:
                 runs.append(result)
+                busy[0] -= 1
 
     threads = [threading.Thread(target=builder)]
     threads += [threading.Thread(target=worker) for _ in range(arguments.jobs)]
@@ -546,7 +573,7 @@ def main():
         state = states[key]
         out.append(f"    {build_name(key):44s} verilate {state.get('verilate', 0):6.1f} s "
                    f"({state.get('verilate_cpu', 0):.0f} CPU s), C++ {state.get('compile', 0):7.1f}"
-                   f" s ({state.get('compile_cpu', 0):.0f} CPU s)")
+                   f" s ({state.get('compile_cpu', 0):.0f} CPU s, {state['jobs']} jobs)")
     out.append(f"    CPU seconds: verilate "
                f"{sum(state.get('verilate_cpu', 0) for state in states.values()):.0f}, C++ "
                f"{sum(state.get('compile_cpu', 0) for state in states.values()):.0f}, runs "
