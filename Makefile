@@ -6,7 +6,7 @@ BUILDS := default pnr min max
 
 include tools/tools.mk
 
-.PHONY: ci lint lint-docs test test-long elab model formal formal-ci coverage mutants mutants-ci synth synth-pnr \
+.PHONY: ci lint lint-docs test test-long elab model formal formal-ci coverage coverage-full coverage-pick mutants mutants-ci synth synth-pnr \
   synth-check pnr eq eq-reset gate gate-pnr clean
 
 # Every stage runs, even after an earlier one failed, and make ci fails if any
@@ -133,6 +133,13 @@ formal-ci: formal
 #   and the worst decision-pipeline load with one source for both LANs. How
 #   much coverage they add alone has not been measured.
 COVERAGE_JOBS ?= $(JOBS)
+COVERAGE_BUILD ?= build/coverage
+# make coverage runs the tests of dv/coverage_tests.list, which coverage_pick.py
+# picked from the per-test data of a make coverage-full run so that they reach
+# the same lines, branches and cover points. The list's first lines give what
+# the pick loses against every test, and make coverage-pick writes it afresh
+# after tests or RTL have changed.
+COVERAGE_TESTS ?= dv/coverage_tests.list
 COVERAGE_SKIP_FOLDERS ?= top_min top_max
 COVERAGE_SKIP ?= top_skew_full
 COVERAGE_SKIP_LONG ?= top_lan_b_fail_live_audit top_worst_rate_shared
@@ -141,10 +148,18 @@ COVERAGE_SKIP_LONG ?= top_lan_b_fail_live_audit top_worst_rate_shared
 COVERAGE_KNOWN_FAILURES ?=
 
 coverage:
-	$(PYTHON) dv/scripts/coverage.py --jobs $(COVERAGE_JOBS) \
+	$(PYTHON) dv/scripts/coverage.py --jobs $(COVERAGE_JOBS) --build $(COVERAGE_BUILD) \
+	  $(COVERAGE_TESTS:%=--tests-file %) \
 	  $(COVERAGE_SKIP:%=--skip %) $(COVERAGE_SKIP_LONG:%=--skip %) \
 	  $(COVERAGE_SKIP_FOLDERS:%=--skip-folder %) \
 	  $(COVERAGE_KNOWN_FAILURES:%=--known-failure %)
+
+# Every test of the coverage run, and the pick from its data (outside CI)
+coverage-full:
+	$(MAKE) --no-print-directory coverage COVERAGE_TESTS= COVERAGE_BUILD=build/coverage_full
+
+coverage-pick:
+	$(PYTHON) dv/scripts/coverage_pick.py --run build/coverage_full --output $(COVERAGE_TESTS)
 
 # SYNTHESIS AND LAYOUT (outside CI)
 synth:

@@ -412,8 +412,8 @@ def report(design, covers, build_dir, out):
 # MAIN
 def main():
     parser = argparse.ArgumentParser(
-        description="Line, branch and cover-point coverage of the RTL over every test of "
-        "dv/*/tests.list, from the passing runs only.",
+        description="Line, branch and cover-point coverage of the RTL over the tests of "
+        "dv/*/tests.list, or of those a --tests-file names, from the passing runs only.",
         epilog="Each line of dv/coverage_exclusions.txt holds a path pattern, optionally "
         "followed by :first-last lines, and then the reason.")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
@@ -425,6 +425,9 @@ def main():
                         help="leave this test out, which can only lower the figures")
     parser.add_argument("--skip-folder", action="append", default=[],
                         help="leave every test of this dv folder out")
+    parser.add_argument("--tests-file", default="",
+                        help="run only the tests named in this list, each of which must be in a "
+                        "tests.list (dv/coverage_tests.list, written by coverage_pick.py)")
     parser.add_argument("--known-failure", action="append", default=[],
                         help="report this test's failure under Verilator without failing the run")
     parser.add_argument("select", nargs="*")
@@ -445,14 +448,32 @@ def main():
     tests = read_tests(arguments.select)
     skipped = [test["name"] for test in tests if test["name"] in arguments.skip
                or test["folder"] in arguments.skip_folder]
+    listed = len(tests)
+    if arguments.tests_file:
+        # A name of the list that is gone from tests.list or left out by the
+        # skip options is an error, as the list would no longer reach its figures.
+        names = [name for _, name, _ in entries(arguments.tests_file, trailing_comments=True)]
+        if not names:
+            sys.exit(f"{arguments.tests_file}: no tests")
+        known_names = {test["name"] for test in read_tests([])}
+        absent = sorted(set(names) - known_names)
+        if absent:
+            sys.exit(f"{arguments.tests_file}: not in any tests.list: {', '.join(absent)}")
+        conflicts = sorted(set(names) & set(skipped))
+        if conflicts:
+            sys.exit(f"{arguments.tests_file}: left out by the skip options: "
+                     f"{', '.join(conflicts)}")
+        if len(set(names)) != len(names):
+            sys.exit(f"{arguments.tests_file}: a test is named twice")
+        tests = [test for test in tests if test["name"] in set(names)]
     tests = [test for test in tests if test["name"] not in skipped]
     if not tests:
         sys.exit("no tests selected")
     known = {name for _, name, _ in entries(KNOWN_FAILURES)} | set(arguments.known_failure)
 
-    # Models are built one at a time, top level first, each with make -j. The
-    # tests of a model start as soon as it is built, longest of the last run
-    # first, and share the jobs with the builds that follow.
+    # Models are built one at a time, top level first. The tests of a model
+    # start as soon as it is built, longest of the last run first, and a later
+    # build gets only the jobs that no test holds, at least one.
     durations_path = os.path.join(build_dir, "durations.json")
     durations = {}
     for path in (os.path.join(ROOT, "build", "test", "durations.json"), durations_path):
@@ -537,6 +558,10 @@ def main():
     failed = [result for result in results if result["verdict"] != "PASS"]
     unexpected = [result for result in failed if result["test"]["name"] not in known]
     out.append(f"tests passing under Verilator: {len(passing)} of {len(tests)}")
+    if arguments.tests_file:
+        listing = os.path.relpath(os.path.abspath(arguments.tests_file), ROOT)
+        out.append(f"    the tests of {listing}, {len(tests)} of the {listed} tests of "
+                   f"dv/*/tests.list, which make test runs")
     for folder in arguments.skip_folder:
         out.append(f"    not run, folder left out by --skip-folder: dv/{folder}")
     for name in skipped:
