@@ -79,9 +79,11 @@ elab:
 	$(foreach build,$(ELAB_BUILDS),$(call elab_build,$(build)) &&) true
 
 # MUTANTS (deliberate test bugs applied to copies)
-# MUTANTS_OUT_OF_CI names rows that make mutants-ci leaves out. Every row is
-# caught, proved equivalent or waived today, so it is empty.
-MUTANTS_OUT_OF_CI ?= ""
+# MUTANTS_OUT_OF_CI names rows that make mutants-ci leaves out. The two waived
+# rows (dv/mutants/waivers.tsv) are left out, because their outcome cannot fail
+# the run: a waived survivor passes and so would a kill. They run every test of
+# their column, a fifth of the stage. make mutants runs them.
+MUTANTS_OUT_OF_CI ?= M20,M27
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --timeout $(TEST_WALL_LIMIT)
