@@ -976,10 +976,15 @@ lookup. This holds while the network keeps to these limits:
 - ``DROP_FORGET`` is at most 15,872 ticks (1.04 s), so that the entries of
   an earlier node entry have aged out before a learn time is held back.
 - A node restarts its sequence only after its entries have aged out, so no
-  copy of a frame from before the restart is still on its way. Such a late
-  copy can be numbered a wrap apart from its first copy and delivered twice.
-  The lag of a late copy after a restart is counted in frames sent since the
-  restart, which is the modular difference of the new numbers.
+  copy of a frame from before the restart is still on its way. The lag of a
+  late copy after a restart is counted in frames sent since the restart,
+  which is the modular difference of the new numbers. A node that restarts
+  or jumps ahead while the other LAN still carries copies of its last frames
+  is outside this limit. Once a frame with a new number has moved *h*, the
+  late copies of the frames just before the restart or jump lie ahead of *h*
+  and are numbered a wrap apart from their first copies. They miss the first
+  copies' entries and are delivered a second time. These second deliveries
+  are not counted, and ``MIB_DROP_EVICTIONS`` does not rise for them.
 
 Every comparison of the numbering rules is made on a 16-bit distance taken
 modulo 2\ :sup:`16`, compared as a plain non-negative number.
