@@ -114,7 +114,7 @@ Test                                    Covers        Checks
 ``tables_decide_learn_held``            DR-49         4,000 frames with a tick every cycle, so learn times are held back.
 ``tables_decide_table_access``          R1            Management table operations among frame records.
 ``tables_decide_ecc_single``            R4            Injected single-bit errors in the tables.
-``tables_decide_ecc_double``            R4            Injected double-bit errors, entries invalidated and relearned.
+``tables_decide_ecc_double``            R4            Injected double-bit errors in the tables.
 ``tables_decide_repair``                R4            A flipped node entry beside a searched key counted once and written
                                                       back.
 ``tables_decide_wrong_lan``             R4            6% of copies with the other LAN's LanId, counted per node entry.
@@ -455,8 +455,8 @@ of an induction are asserted in simulation where the RTL alone shows them.
 =========================  ===============  ========================================  ================  ======================
 Job                        Task             Property                                  Size              Depth
 =========================  ===============  ========================================  ================  ======================
-``bnl_hash_table.sby``     ``prove``        No key twice among its candidate places,  3-bit keys, 2     unbounded, induction 1
-                                            drop-table timing                         sets a bank
+``bnl_hash_table.sby``     ``prove``        No key twice among its candidate places,  3-bit keys, two   unbounded, induction 1
+                                            drop-table timing                         sets per bank
 ``bnl_hash_table.sby``     ``prove_node``   The same at the node table's timing       as above          unbounded, induction 1
 ``bnl_hash_table.sby``     ``prove_proxy``  The same at the proxy table's timing      as above          unbounded, induction 1
 ``bnl_hash_table.sby``     ``cover``        A key written back twice, a key           as above          cover, depth 38
@@ -553,54 +553,55 @@ waived            2      M20 and M27, each with its reason in ``dv/mutants/waive
 Results
 -------
 
-Each figure below was printed by its test in ``make test`` on this tree.
+Each figure below was printed by its test in a ``make test`` run of this tree.
 The latency, PTP, rate and gap budgets are in the architecture note.
 
 ==================================  ================================================================================
 Test                                Result
 ==================================  ================================================================================
 ``top_latency``                     32 port cycles, against 96.
-``top_ptp_residence``               1.576 ns worst correction error, against 6.4 ns.
-``top_skew_full``                   5,000 frames, the last 1,000 of LAN A at the full skew, none lost or duplicated,
-                                    no eviction.
-``top_lan_b_fail_live``             1,800 frames, 1,003 lost on LAN B (999 while down, the cut one, three in the
-                                    fault window after the return). None lost or duplicated at the interlink, no
+``top_ptp_residence``               1.576 ns worst correction error over 66 copies, against 6.4 ns.
+``top_skew_full``                   5,000 frames, the last 1,000 of LAN A at 4,000 frames of skew, none lost or
+                                    duplicated, no eviction.
+``top_lan_b_fail_live``             1,800 frames, 1,003 lost on LAN B. None lost or duplicated at the interlink, no
                                     eviction. LAN B flushed 29, refused 563 and stomped one.
 ``top_lan_a_fail_live``             1,800 frames, 1,001 lost on LAN A. None lost or duplicated at the interlink, no
                                     eviction. LAN A flushed 30, refused 612 and stomped one.
-``top_worst_rate``                  11.86 records per 100 core cycles, 5.18 of them the DAN's and 4.10 the host's.
-                                    No overflow, no DAN frame lost or duplicated.
+``top_worst_rate``                  68,764 records in 579,689 core cycles, 11.86 per 100, 5.18 of them the DAN's and
+                                    4.10 the host's. No overflow, no DAN frame lost or duplicated, each of the
+                                    49,013 LAN losses an admission refusal.
 ``top_worst_rate_shared``           11.87 records per 100 core cycles, with the same outcome.
-``top_worst_rate_short_host``       17.89 records per 100 core cycles, 10.13 of them the host's. No overflow, no DAN
-                                    frame lost or duplicated.
-``top_host_phase``                  No overflow at any of 11 phases, the host at 9.59 frames per 100 core cycles
-                                    (8.99 in the slowest phase).
+``top_worst_rate_short_host``       17.68 records per 100 core cycles, 9.92 of them the host's, with the same
+                                    outcome.
+``top_host_phase``                  No overflow at any of 11 phases, the host at 9.66 frames per 100 core cycles
+                                    (9.11 in the slowest phase).
 ``top_oversubscribed``              505 of 3,375 frames refused on each LAN, all in class 0, within 496 to 581.
-                                    Higher classes waited at most 10.1 frame times (bound 18).
+                                    Higher classes waited at most 10.0 frame times (bound 18).
 ``top_min_oversubscribed``          506 refused on each LAN, within 498 to 581. Class 1 waited at most 9.1 frame
                                     times (bound 16).
 ``top_egress_link_drop``            Terminate 7 port cycles after the fourth fault sequence (bound 16), 6 in
                                     ``top_egress_remote_fault``.
 ``top_both_lose``                   1,200 pairs, 11 copies lost on LAN A and 17 on LAN B, no duplicate, no eviction,
-                                    6 out-of-window frames as the model.
-``top_both_lose_window_1``          1,200 pairs, 12 and 13 copies lost, no duplicate, no eviction, 1,192
-                                    out-of-window frames as the model.
+                                    6 frames out of window as the model.
+``top_both_lose_window_1``          1,200 pairs, 12 and 13 copies lost, no duplicate, no eviction, 1,192 frames out
+                                    of window as the model.
 ``top_skew``                        All 40 lined-up pairs ended within a core period (the closest 0.42 ns apart),
                                     each delivered once.
-``top_restore_table_full``          1,344 drop-table evictions while LAN B was away, no duplicate after it returned.
+``top_restore_table_full``          9,216 LAN A frames left 1,344 evictions, and no duplicate followed LAN B's
+                                    return.
 ``top_fast_wrap``                   1,280 frames in 20 wraps with 123 losses on LAN A, none lost, no eviction.
 ``top_min_skew_evict``              3,048 evictions (1,024 at least), 2,036 frames delivered twice, none three
                                     times.
-``top_tables_full``                 64 proxy evictions for 576 SANs, 152 node evictions for 1,152 DANs (128 at
-                                    least).
+``top_tables_full``                 64 proxy evictions for 576 SANs, 152 node evictions for 1,152 DANs, 278 second
+                                    copies with 278 drop evictions.
 ``top_lan_silent``                  LAN B reported silent 181.3 µs after its last frame, against an interval of
                                     196.6 µs.
 ``top_supervision_tshark``          484 frames decoded, 34 of them supervision frames, no error.
 ``top_both_out_of_window``          35 frames out of window, as the model, none lost or delivered twice.
-``top_audit_traffic``               292 reads of ``FREE_CELLS`` under traffic, at most 38 cells allocated, none
+``top_audit_traffic``               292 reads of ``FREE_CELLS`` under traffic, at most 36 cells allocated, none
                                     reclaimed.
-``top_regs_rx_overflow``            With a 3.0 ns core clock, 72 of 300 frames overflowed on LAN A and 70 on LAN B.
-``mac_tx_line_rate``                12.000 bytes average gap over 400 frames.
+``top_regs_rx_overflow``            With a 3.0 ns core clock, 71 of 300 frames overflowed on LAN A and 67 on LAN B.
+``mac_tx_line_rate``                12.000 bytes average gap over 400 frames of 64 bytes.
 ==================================  ================================================================================
 
 Coverage figures
