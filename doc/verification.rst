@@ -727,15 +727,14 @@ netlist, which is checked at port index 0 and 1, and the hashed tables are
 checked at the sizes that the decision pipeline gives them.
 
 The proof is sequential and starts from power-up. Every power-up state of the
-netlist must act as some power-up state of the RTL, for every input sequence,
+netlist must act as some power-up state of the RTL for every input sequence,
 resets included, so it covers every run that begins with a reset. Registers
 need not pair one to one, and an unknown value in the RTL is no don't-care.
-The ports have two clocks, so their proofs run without the check for pulses
-on clocks and resets and the clock-domain crossings are not judged. A copy of
+The ports have two clocks, so their proofs run without the check for pulses on
+clocks and resets, and the clock-domain crossings are not judged. A copy of
 the routed ``tsu`` netlist with one AND2 cell changed to an OR2 was reported
-not equivalent, which shows that the check can fail. A missing netlist, a
-refused job, a run over ``EQ_WALL_SECONDS`` (2,400 s by default) or an
-undecided proof fails the target.
+not equivalent. A missing netlist, a refused job, a run over
+``EQ_WALL_SECONDS`` or an undecided proof fails the target.
 
 ====================  ===============================================  ===============  ================  ======  =====  =====
 Unit                  Module and parameters                            Cells, macros    Netlist SHA-256   Result  Time   Pulse
@@ -763,17 +762,13 @@ not kept in the repository. The parameters of each table are those of
 Proof from reset
 ~~~~~~~~~~~~~~~~
 
-``make eq-reset`` checks each unit from two cycles of reset instead of from
-power-up. Every register that the reset leaves unset must first match an
-entry of ``syn/unreset_registers.txt``, with its kind. The data outputs are
-then compared only with their valid, as ``syn/eq_reset_outputs.txt`` lists
-them, and the valid, ready, event and interrupt outputs in every cycle. Only
-the ingress and editor units have entries, all of them data registers
-(stages, contexts, output words and FIFO entries, each read only under a
-reset valid or count), and their first step passes. Their proofs gave no
-pass, the ingress proof ending with no answer after 2,243 s and the editor's
-after 1,127 s. The time-stamp unit has no register without reset, and the
-other units fail as untraced.
+``make eq-reset`` proves each unit from two cycles of reset, comparing data
+outputs only with their valid (``syn/eq_reset_outputs.txt``), once every
+register that the reset leaves unset matches an entry of
+``syn/unreset_registers.txt``. Only the ingress and editor units have entries,
+all of them data registers read under a reset valid or count. Their proofs
+ended with no answer after 2,243 s and 1,127 s, and the other units fail as
+untraced, so ``make eq`` from power-up stands as the equivalence sign-off.
 
 Run time of CI
 --------------
