@@ -12,6 +12,7 @@ root=$(readlink -f "$PWD")
 wall=${EQ_WALL_SECONDS:-2400}
 threads=${EQ_THREADS:-2}
 reset_cycles=${EQ_RESET_CYCLES:-0}
+unset_registers=${EQ_UNSET_REGISTERS:-}
 mode=${EQ_MODE:-replace}
 build=${EQ_BUILD:-pnr}
 unreset_list=${EQ_UNRESET_LIST:-syn/unreset_registers.txt}
@@ -193,9 +194,12 @@ for unit in "$@"; do
     fi
     # Registers that no reset sets may take any value the netlist shows, as the
     # list above holds only data registers, read under a valid that is reset.
+    # EQ_UNSET_REGISTERS sets the same key after reset rounds in mode replace.
     if [ "$mode" = reset ]; then
       echo "unset_registers: chosen_after_reset"
       echo "trace_vcd: difference.vcd"
+    elif [ -n "$unset_registers" ]; then
+      echo "unset_registers: $unset_registers"
     fi
     echo "golden_x: free"
     echo "coarse_cells: true"
