@@ -3,7 +3,6 @@
 # but moves the M4 power straps half a track against them. Every macro is
 # therefore turned back upright (MX to R0, R180 to MY).
 set block [ord::get_db_block]
-set tech [ord::get_db_tech]
 set upright {R0 R0 MX R0 R180 MY MY MY}
 
 # The signal pins sit on M4 at one vertical edge, 24 nm wide, and the M4
