@@ -649,8 +649,8 @@ host channel while that queue holds two of its four records, so the host's
 records cannot take the places that the ports need. The interface note gives
 the port FIFO bound that follows and the take rate it needs from the
 pipeline. ``top_worst_rate_short_host`` runs the mix at the top level with
-20-byte host frames: the pipeline passes 17.89 records per 100 core cycles,
-the host gets 10.13 frames per 100 cycles instead of 12.5, and no port
+20-byte host frames: the pipeline passes 17.28 records per 100 core cycles,
+the host gets 9.52 frames per 100 cycles instead of 12.5, and no port
 overflows or loses a frame.
 
 Scrub operations enter only in slots where no record issues, so they take

@@ -617,9 +617,9 @@ tests were written from the interface note.
        rate that the bound needs from the decision pipeline.
      - ``bnl_ingress_bound.sby`` (order proved without a bound, FIFO bound
        checked to 40 cycles only), ``ingress_bound_random``,
-       ``ingress_bound_late_takes``, ``top_worst_rate_short_host`` (10.13
+       ``ingress_bound_late_takes``, ``top_worst_rate_short_host`` (9.52
        host frames per 100 core cycles, no overflow), ``top_host_phase``
-       (no overflow at any phase, 9.59 host frames per 100 core cycles).
+       (no overflow at any phase, 9.66 host frames per 100 core cycles).
    * - DR-46
      - The interface note left the order in which the arbiter serves the
        port FIFOs free, although the FIFO bound rests on it. A fault that

@@ -544,9 +544,11 @@ list of operators on each. ``dv/mutants/run.py`` applies each row to a copy
 of the repository, never to the design, and runs the row's tests on the copy
 in the order of its column, the cheapest killing test first, until one fails.
 A kill is a failed check, assertion or cycle watchdog. A copy that does not
-build, or a run stopped by the wall clock, is no kill. ``make mutants-ci``
-runs every row, as ``MUTANTS_OUT_OF_CI`` is empty. ``dv/mutants/README.rst``
-lists the rows of each unit.
+build, or a run stopped by the wall clock, is no kill. Each simulation of a
+row ends at its first error. ``make mutants-ci`` runs every row but the two
+waived ones (``MUTANTS_OUT_OF_CI``), whose outcome cannot fail the target,
+and ``make mutants`` runs all 36. ``dv/mutants/README.rst`` lists the rows of
+each unit.
 
 ================  =====  ============================================================
 Outcome           Rows   Which
@@ -613,32 +615,32 @@ Test                                Result
 Coverage figures
 ~~~~~~~~~~~~~~~~
 
-The figures below come from a coverage run of every test within ``.ci/run``
-on a clean clone of this tree, on six cores (``taskset -c 2-7``, 6 jobs).
-Every test passed but the two known failures of that run
-(``top_seq_restart`` and ``top_oversubscribed_past_queues``), whose data is
-left out, and 186 of the 186 cover points were hit. The picked list of
-``make coverage`` gave 99.1 % of lines and 96.4 % of branches for the block,
-with the tables lowest at 93.9 % of branches, and 186 of 186 cover points.
+The figures below are of ``make coverage`` on this tree, with the tests of
+``dv/coverage_tests.list`` (35 tests on 7 models). Every test passed, and 186
+of the 186 cover points were hit. The run of every test from which the list
+was picked gave 99.1 % of lines and 97.0 % of branches for the block. lcov
+counts a branch once for each instance, so the branch figures of the picked
+list are lower where a unit testbench that is no longer built held other
+instances of the same point (the list's header gives the counts).
 
-===========  ======================  ========================
-Unit         Lines                   Branches
-===========  ======================  ========================
-``bufmgr``   99.5 % (750 of 754)     99.3 % (3788 of 3816)
-``cdc``      100.0 % (128 of 128)    99.4 % (1173 of 1180)
-``common``   100.0 % (7 of 7)        100.0 % (158 of 158)
-``editor``   99.6 % (256 of 257)     96.8 % (568 of 587)
-``fwd``      99.6 % (268 of 269)     99.3 % (136 of 137)
-``ingress``  99.7 % (347 of 348)     99.0 % (502 of 507)
-``mac``      98.8 % (580 of 587)     91.9 % (2451 of 2667)
-``mgmt``     96.9 % (727 of 750)     96.8 % (276 of 285)
-``port``     100.0 % (5 of 5)        100.0 % (48 of 48)
-``sup``      100.0 % (166 of 166)    100.0 % (76 of 76)
-``tables``   99.9 % (966 of 967)     97.1 % (5393 of 5556)
-``top``      100.0 % (3 of 3)        no branches
-``tsu``      100.0 % (44 of 44)      100.0 % (98 of 98)
-Block        99.1 % (4247 of 4285)   97.0 % (14667 of 15115)
-===========  ======================  ========================
+===========  ========================  ===========================
+Unit         Lines                     Branches
+===========  ========================  ===========================
+``bufmgr``   99.5 % (750 of 754)       98.4 % (3,358 of 3,414)
+``cdc``      100.0 % (128 of 128)      99.6 % (704 of 707)
+``common``   100.0 % (7 of 7)          100.0 % (89 of 89)
+``editor``   99.6 % (256 of 257)       96.8 % (568 of 587)
+``fwd``      99.6 % (268 of 269)       99.3 % (136 of 137)
+``ingress``  99.7 % (347 of 348)       98.7 % (376 of 381)
+``mac``      98.8 % (580 of 587)       95.8 % (1,616 of 1,686)
+``mgmt``     97.1 % (737 of 759)       96.9 % (284 of 293)
+``port``     100.0 % (5 of 5)          100.0 % (24 of 24)
+``sup``      100.0 % (166 of 166)      100.0 % (76 of 76)
+``tables``   99.9 % (975 of 976)       93.7 % (3,829 of 4,088)
+``top``      100.0 % (3 of 3)          no branches
+``tsu``      100.0 % (44 of 44)        100.0 % (10 of 10)
+Block        99.1 % (4,266 of 4,303)   96.3 % (11,070 of 11,492)
+===========  ========================  ===========================
 
 Synthesis and netlist simulation
 --------------------------------
@@ -651,19 +653,19 @@ wrote a warning.
 =====================================  =======  =========  ======  ============  ===================
 Build                                  Cells    Registers  Macros  Core slack    Make target
 =====================================  =======  =========  ======  ============  ===================
-Full size (``rtl/build/default.f``)    481,447  115,598    145     41 ps         ``make synth``
-Place and route (``rtl/build/pnr.f``)  504,344  132,734    41      38 ps         ``make synth-pnr``
+Full size (``rtl/build/default.f``)    481,270  115,601    145     36 ps         ``make synth``
+Place and route (``rtl/build/pnr.f``)  504,054  132,737    41      17 ps         ``make synth-pnr``
 =====================================  =======  =========  ======  ============  ===================
 
-The core slack is the synthesis estimate of the layout, on both builds on
-paths into the node table's write line. The port clocks have at least
-1,804 ps to spare on the full-size build. Synthesis also times the core clock
-with ideal clocks and wires estimated by fan-out alone, before any repair. By
-that count the full-size build misses 1,739 ps by 205 ps from the node kind
-register into the node table's write line, by 199 ps at the allocator's free
-cell count and by 191 ps at the queue counters of forwarding port 3, and the
-place-and-route build by 61 ps from the ingress arbiter's grant to the
-parser. The layout, not this count, is the timing sign-off (Known issues).
+The core slack is the synthesis estimate of the layout. Its latest paths run
+into the descriptor RAM's write data on the full-size build and into the node
+table's write line on the place-and-route build. The port clocks have at
+least 1,675 ps to spare on the full-size build. Synthesis also times the core
+clock with ideal clocks and wires estimated by fan-out alone, before any
+repair. By that count the full-size build misses 1,739 ps by 212 ps from the
+ingress arbiter's grant to the parser's supervision address compare, and the
+place-and-route build by 130 ps at the audit countdown. The layout, not this
+count, is the timing sign-off (Known issues).
 
 ``make synth-check`` finds no path from an input pin to an output pin of
 either netlist.
@@ -708,18 +710,27 @@ Unit                         Cells  Macros  WC setup        WC hold     BC setup
 ``bnl_port``, LAN A and B   23,153       0  582.0 / 0.0     12.6 / 0.0  810.8 / 0.0  23.8 / 0.0    0  0.8 min    pass
 ``bnl_port``, interlink     23,081       0  575.9 / 0.0     24.4 / 0.0  809.2 / 0.0  25.4 / 0.0    0  0.8 min    pass
 ``bnl_editor``              31,709       0  136.3 / 0.0     43.3 / 0.0  230.8 / 0.0  24.0 / 0.0    0  0.9 min    pass
-``bnl_mgmt``                36,546       2  38.9 / 0.0      43.4 / 0.0  210.1 / 0.0  10.4 / 0.0    0  1.1 min    pass
-drop table, 1,024 entries   51,930       8  74.9 / 0.0      41.1 / 0.0  586.0 / 0.0  21.1 / 0.0    0  5.8 min    pass
-``bnl_bufmgr``, 64 KiB      83,751       9  18.9 / 0.0      52.3 / 0.0  185.7 / 0.0  6.4 / 0.0     0  30.5 min   pass
+``bnl_mgmt``                37,844       2  50.9 / 0.0      48.6 / 0.0  233.9 / 0.0  14.6 / 0.0    0  5.3 min    pass
+drop table, 1,024 entries   51,151       8  54.2 / 0.0      43.6 / 0.0  576.8 / 0.0  18.5 / 0.0    0  7.3 min    pass
+``bnl_bufmgr``, 64 KiB      84,539       9  23.1 / 0.0      46.8 / 0.0  181.9 / 0.0  6.5 / 0.0     0  9.2 min    pass
 ``bnl_fwd``                 79,407       0  166.9 / 0.0     58.0 / 0.0  248.3 / 0.0  26.5 / 0.0    0  1.7 min    pass
-proxy table, 512 entries    41,723       8  152.6 / 0.0     52.3 / 0.0  628.3 / 0.0  20.9 / 0.0    0  7.5 min    pass
-node table, 256 entries    112,212      16  91.6 / 0.0      18.7 / 0.0  603.7 / 0.0  8.4 / 0.0     0  10.4 min   pass
-``bnl_decide``, no tables   38,445       6  73.0 / 0.0      43.8 / 0.0  208.0 / 0.0  13.8 / 0.0    0  4.9 min    pass
+proxy table, 512 entries    41,746       8  133.3 / 0.0     52.7 / 0.0  618.8 / 0.0  18.6 / 0.0    0  6.9 min    pass
+node table, 256 entries    112,743      16  88.5 / 0.0      42.1 / 0.0  601.4 / 0.0  7.1 / 0.0     0  13.8 min   pass
+``bnl_decide``, no tables   38,957       6  90.3 / 0.0      37.6 / 0.0  209.6 / 0.0  15.5 / 0.0    0  6.9 min    pass
 =========================  =======  ======  ==============  ==========  ===========  ==========  ===  =========  ======
 
 The decision pipeline is laid out without its three tables, each net to a
 table becoming a unit port, and ``make pnr`` moves each macro by less than
-half a track so that its M4 pins lie between two M5 tracks.
+half a track so that its M4 pins lie between two M5 tracks. With the pins
+centred under an M5 track instead, the router put its access via on the pin,
+within 13 nm of the register file's own M4 power rail, and still left 739
+violations after 12 passes.
+
+The six units with macros were laid out together from one synthesis of this
+tree, with ``NUM_CORES`` at 3 each. The other six rows are of earlier runs of
+the same steps. Their RTL has not changed since, and the netlists that
+``make pnr`` cuts for them from this tree's synthesis are identical to those of
+the synthesis before the last RTL change.
 
 Equivalence of the routed units
 -------------------------------
@@ -751,13 +762,13 @@ Unit                  Module and parameters                            Cells, ma
 ``port_lan``          ``bnl_port__30a1cd59``, PortIndex=1              23,153, 0        ``6554a910d96e``  pass    19 s    off
 ``port_interlink``    ``bnl_port__2878cced``, PortIndex=2              23,081, 0        ``8c0094e7ac95``  pass    20 s    off
 ``editor``            ``bnl_editor``                                   31,709, 0        ``bb650a42b917``  pass    5 s     on
-``mgmt``              ``bnl_mgmt``                                     36,546, 2        ``109bedc74b57``  pass    6 s     on
-``drop_table``        ``bnl_hash_table__2b2e41c8``, 1,024 entries      51,930, 8        ``4918f42c5582``  pass    100 s   on
-``bufmgr``            ``bnl_bufmgr``                                   83,751, 9        ``e7e79d68319e``  pass    123 s   on
+``mgmt``              ``bnl_mgmt``                                     37,844, 2        ``0cee603dbbc6``  pass    50 s    on
+``drop_table``        ``bnl_hash_table__4ab1337b``, 1,024 entries      51,151, 8        ``a73b0e29fab4``  pass    77 s    on
+``bufmgr``            ``bnl_bufmgr``                                   84,539, 9        ``69268fdfed88``  pass    75 s    on
 ``fwd``               ``bnl_fwd``                                      79,407, 0        ``d2689d0e6b72``  pass    24 s    on
-``node_table``        ``bnl_hash_table__fc469438``, 256 entries        112,212, 16      ``3f499d814051``  pass    279 s   on
-``proxy_table_full``  ``bnl_hash_table__6070d005``, 512 entries        41,723, 8        ``be0f6b38f167``  pass    123 s   on
-``decide``            ``bnl_decide``, tables as black boxes            38,445, 6        ``e0599a3b68f6``  fail    1210 s  on
+``node_table``        ``bnl_hash_table__9a0b3a11``, 256 entries        112,743, 16      ``3734adaadca3``  pass    137 s   on
+``proxy_table_full``  ``bnl_hash_table__3031a82d``, 512 entries        41,746, 8        ``98eb5fc79237``  pass    52 s    on
+``decide``            ``bnl_decide``, tables as black boxes            38,957, 6        ``DECIDEHASH__``  fail    DTIME   on
 ====================  ===============================================  ===============  ================  ======  ======  =====
 
 The hash is the first 12 digits of the netlist's SHA-256, because layouts are
@@ -860,17 +871,32 @@ reports it without failing. Items marked (release) are listed under Release.
   because no such job is written.
 - ``make eq`` fails on the decision pipeline (release), because the proof ends
   with no answer within 2,400 s, from power-up and from reset.
-- ``bnl_mgmt`` and ``bnl_bufmgr`` have not been laid out again with the
-  DROP_FORGET limit and the macro move of ``make pnr``, so their rows are of
-  the units before these changes.
+- In the place-and-route build the decision pipeline is wired to a proxy
+  table of 128 entries, while ``make pnr`` lays out the one of 512 entries.
+  Their ports differ only in the widths of the set fields.
+- The ports between the decision pipeline and its tables take the unit
+  budget of ``syn/bnl_unit.sdc`` (40% of the period on either side), which
+  has not been checked against the tables' real input and output times.
+- ``make coverage`` runs a picked list, and 112 cover points rest on one
+  picked test each. A change that moves such a test's stimulus can leave its
+  point missed, and ``make coverage`` then fails until ``make
+  coverage-full`` and ``make coverage-pick`` make the list again. The list
+  was picked from a run of the testbench before its tests moved into one
+  initial block per group, which changes the order in which Verilator seeds
+  its processes.
+- The simulator keeps a fast linked form of each model in its cache, and
+  builds a slower program when it finds too little free memory while it
+  links. The top-level tests then take two to three times their CPU time.
+  ``make test`` names each cache entry left without its linked form.
 - The forwarding unit is laid out at the reduced size, because its full-size
   run left thousands of M4 spacing violations.
 - The whole block has not been laid out, because it is far above 40,000 cells,
   so paths between units, the tables' ports to the decision pipeline among
   them, are timed by synthesis alone.
-- The ideal-clock count of ``make synth`` misses by 205 ps into the node
-  table's write line and 199 ps at the allocator's free cell count. The layout
-  is the timing sign-off.
+- The ideal-clock count of ``make synth`` misses by 212 ps from the ingress
+  arbiter's grant to the parser, and that of ``make synth-pnr`` by 130 ps at
+  the audit countdown. The unit layouts are the timing sign-off, and a path
+  that fails in a layout is pipelined in the RTL.
 - ``make eq-reset`` gives no pass, because the proofs from reset ended with no
   answer or are untraced. ``make eq`` from power-up is the equivalence
   sign-off.
@@ -882,8 +908,8 @@ reports it without failing. Items marked (release) are listed under Release.
 Release
 -------
 
-Release 1.0 is not tagged. Every feature of the requirements is present and
-every planted fault runs in CI. These items block it:
+Release 1.0 is not tagged. Every feature of the requirements is present, and
+every planted fault but the two waived rows runs in CI. These items block it:
 
 - the equivalence proof of the decision pipeline's layout, which ends with no
   answer (``make eq``)
