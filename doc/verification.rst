@@ -768,13 +768,20 @@ Unit                  Module and parameters                            Cells, ma
 ``fwd``               ``bnl_fwd``                                      79,407, 0        ``d2689d0e6b72``  pass    24 s    on
 ``node_table``        ``bnl_hash_table__9a0b3a11``, 256 entries        112,743, 16      ``3734adaadca3``  pass    137 s   on
 ``proxy_table_full``  ``bnl_hash_table__3031a82d``, 512 entries        41,746, 8        ``98eb5fc79237``  pass    52 s    on
-``decide``            ``bnl_decide``, tables as black boxes            38,957, 6        ``DECIDEHASH__``  fail    DTIME   on
+``decide``            ``bnl_decide``, tables as black boxes            38,957, 6        ``eb98446e684f``  fail    399 s   on
 ====================  ===============================================  ===============  ================  ======  ======  =====
 
 The hash is the first 12 digits of the netlist's SHA-256, because layouts are
-not kept in the repository. The proof of ``decide`` ended with no answer, from
-power-up after 1,210 s and after two reset cycles after 1,980 s, so ``make eq``
-fails on it. The parameters of each table are those of
+not kept in the repository. The proof of ``decide`` has given no answer, so
+``make eq`` fails on it. Its row is the run from power-up with the reference's
+unknown values taken as don't-cares, which found no relation between the
+registers after 399 s. On the layout of the same unit before the tables'
+parameters changed, the run from power-up with unknown values free ended the
+same way after 1,210 s, and a run after two reset cycles, with the registers
+that the reset leaves unset chosen freely, used up its 2,400 s without a
+difference or a proof. About 1,950 register bits of the reference have no
+partner among the netlist's flip-flops (constants, merged registers and
+others), which the proof has to find without hints. The parameters of each table are those of
 ``EQ_UNITS`` and ``EQ_FULL_UNITS`` in the Makefile.
 
 Proof from reset
