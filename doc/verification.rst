@@ -778,11 +778,12 @@ unknown values taken as don't-cares, which found no relation between the
 registers after 399 s. On the layout of the same unit before the tables'
 parameters changed, the run from power-up with unknown values free ended the
 same way after 1,210 s, and a run after two reset cycles, with the registers
-that the reset leaves unset chosen freely, ended after 1,980 s of its 2,400 s budget without a
-difference or a proof. About 1,950 register bits of the reference have no
-partner among the netlist's flip-flops (constants, merged registers and
-others), which the proof has to find without hints. The parameters of each table are those of
-``EQ_UNITS`` and ``EQ_FULL_UNITS`` in the Makefile.
+that the reset leaves unset chosen freely, ended after 1,980 s of its 2,400 s
+budget without a difference or a proof. About 1,950 register bits of the
+reference have no partner among the netlist's flip-flops (constants, merged
+registers and others), which the proof has to find without hints. The
+parameters of each table are those of ``EQ_UNITS`` and ``EQ_FULL_UNITS`` in
+the Makefile.
 
 Proof from reset
 ~~~~~~~~~~~~~~~~
