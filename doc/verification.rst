@@ -779,9 +779,11 @@ registers after 399 s. On the layout of the same unit before the tables'
 parameters changed, the run from power-up with unknown values free ended the
 same way after 1,210 s, and a run after two reset cycles, with the registers
 that the reset leaves unset chosen freely, ended after 1,980 s of its 2,400 s
-budget without a difference or a proof. About 1,950 register bits of the
-reference have no partner among the netlist's flip-flops (constants, merged
-registers and others), which the proof has to find without hints. The
+budget without a difference or a proof. On this tree's layout, the run after
+two reset cycles with unknown values as don't-cares used up its search share
+after 2,709 s of 3,000 s, also without a difference. About 1,950 register bits
+of the reference have no partner among the netlist's flip-flops (constants,
+merged registers and others), which the proof has to find without hints. The
 parameters of each table are those of ``EQ_UNITS`` and ``EQ_FULL_UNITS`` in
 the Makefile.
 
@@ -799,26 +801,47 @@ untraced, so ``make eq`` from power-up stands as the equivalence sign-off.
 Run time of CI
 --------------
 
-CI must finish ``.ci/run`` within 100 minutes on two cores and aims at half an
-hour. The figures are from ``.ci/run`` on clean clones with an empty ``HOME``,
-so that every job count came from the cores given, on a machine of eight
-cores shared with other jobs.
+CI must finish ``.ci/run`` within 60 minutes on two cores and aims at half an
+hour. We ran ``.ci/run`` on a clean clone of this tree with an empty ``HOME``,
+confined to two cores of an eight-core machine (``taskset -c 0,1``), so that
+every job count came from those two cores. The other cores were not idle: a
+netlist simulation ran on two of them for the first 11 minutes and an
+equivalence proof on four others throughout. The earlier stage figures of the
+tree before the cuts below were taken on the same machine under a load of 10
+to 30, so their CPU seconds are those of a busier machine.
 
-=========================  ==============================  ==============================
-Stage of ``make ci``       Six cores (``taskset -c 2-7``)  Two cores (``taskset -c 0,1``)
-=========================  ==============================  ==============================
-``make lint``, ``elab``    18 s                            46 s
-``make test``              861 s                           2,701 s
-``make coverage``          1,979 s                         4,249 s
-``make formal``            1,316 s                         1,242 s
-``make mutants-ci``        470 s                           627 s
-Whole ``.ci/run``          3,328 s (55.5 min)              7,623 s (127.1 min)
-=========================  ==============================  ==============================
+=======================  ======================  ===============  ===============
+Stage of ``make ci``     Two cores, wall         CPU s            CPU s before
+=======================  ======================  ===============  ===============
+``make lint``, ``elab``  49 s                    not taken apart  not taken apart
+``make test``            2,264 s                 4,503            4,217
+``make coverage``        1,380 s                 2,032            7,177
+``make formal``          896 s, beside coverage  not taken apart  about 616
+``make mutants-ci``      585 s                   993              1,402
+Whole ``.ci/run``        4,277 s (71.3 min)      8,175            about 13,500
+=======================  ======================  ===============  ===============
 
-``make formal`` runs beside ``make coverage`` and adds no wall time of its
-own. ``make ci`` takes 14,422 CPU seconds, most of it in the simulation of
-the top-level tests, which ``make coverage`` runs a second time in Verilator,
-and in the C++ builds of the coverage models.
+The CPU seconds of a stage are those its runner prints for its simulations,
+builds and proofs, and the whole run's are the user and system time of
+``.ci/run`` with its children. These cuts were made:
+
+- ``make coverage`` runs the 35 tests of ``dv/coverage_tests.list`` on 7
+  models instead of every test on 17, and the top-level testbench calls its
+  tests from one initial block per group, so that its coverage model builds
+  in parallel at ``-O1``, with the test sequences at ``-O0``.
+- The three worst-rate runs are 7,500 frames long with LAN B 100 ppm fast,
+  which slides the two LANs through a whole frame period as the 15,000
+  frames at 70 ppm did, and ``top_max_skew_line_rate`` runs in ``make
+  test-long``.
+- Each simulation of a planted fault ends at its first error, and the two
+  waived rows run outside CI.
+- The buffer-manager inductions use bitwuzla.
+
+The run misses both figures: 71.3 minutes on two cores against 60,
+and 8,175 CPU seconds against the half of the tree before the cuts.
+``make test`` alone takes 2,264 s on two cores, because the
+top-level tests take about 4,000 CPU seconds in the simulator and most of them
+measure a target or carry a length whose reason stands in ``tests.list``.
 
 Known issues
 ------------
@@ -877,8 +900,8 @@ reports it without failing. Items marked (release) are listed under Release.
   ``tables_decide_table_access`` exercise.
 - No proof covers the release of a handle or loss in the crossing FIFOs,
   because no such job is written.
-- ``make eq`` fails on the decision pipeline (release), because the proof ends
-  with no answer within 2,400 s, from power-up and from reset.
+- ``make eq`` fails on the decision pipeline (release), because four proofs,
+  from power-up and after reset cycles, ended with no answer.
 - In the place-and-route build the decision pipeline is wired to a proxy
   table of 128 entries, while ``make pnr`` lays out the one of 512 entries.
   Their ports differ only in the widths of the set fields.
@@ -910,8 +933,9 @@ reports it without failing. Items marked (release) are listed under Release.
   sign-off.
 - No test checks the cycle in which the audit takes up a committed interval,
   because none times the audit that closely.
-- ``make ci`` takes more than 100 minutes on two cores (release), because it
-  needed 14,422 CPU seconds (Run time of CI).
+- ``.ci/run`` took 71.3 minutes on two cores, against 60, and
+  8,175 CPU seconds, more than half of the tree before the cuts
+  (release). Most of it is ``make test`` (Run time of CI).
 
 Release
 -------
@@ -921,7 +945,7 @@ every planted fault but the two waived rows runs in CI. These items block it:
 
 - the equivalence proof of the decision pipeline's layout, which ends with no
   answer (``make eq``)
-- the run time of CI on two cores, above 100 minutes
+- the run time of CI, 71.3 minutes on two cores against 60
 
 The other known issues do not block the release, each for the reason given
 in its line. ``DROP_FORGET`` is held at its limit, and the frames past a
