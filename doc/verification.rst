@@ -945,7 +945,8 @@ every planted fault but the two waived rows runs in CI. These items block it:
 
 - the equivalence proof of the decision pipeline's layout, which ends with no
   answer (``make eq``)
-- the run time of CI, 71.3 minutes on two cores against 60
+- the run time of CI, 71.3 minutes on two cores against 60, with 8,175 CPU
+  seconds against the half of the tree before the cuts (about 6,750)
 
 The other known issues do not block the release, each for the reason given
 in its line. ``DROP_FORGET`` is held at its limit, and the frames past a
