@@ -342,7 +342,7 @@ queued sends at line rate within 100 ppm, an admission comes within 96 port
 cycles of the frame's last word, and the frames past a port's queues are
 bounded by the depths of its egress path, 8 on a LAN and 9 on the interlink
 while every stored frame has 49 bytes or more. ``bnl_top_checker`` asserts
-the first two bounds in every top-level test. ``a_admission_latency`` times
+the last two bounds in every top-level test. ``a_admission_latency`` times
 each admission from the frame's last word at the pins, and
 ``a_frames_past_queues`` checks each port against the bound for the shortest
 frame stored so far, until a port becomes unusable or an uncorrectable word
@@ -485,20 +485,18 @@ Job                        Task             Property                            
 
 The hashed-table harness (``dv/tables/formal/bnl_hash_table_formal.sv``)
 issues operations through ``bnl_table_interlock`` every other cycle, with the
-scrubber, the other tables' interlocks and the write-back action as free
-inputs, from any table of error-free words that holds each key once. The
-buffer-manager harnesses keep the last descriptor written per handle with the
-real read latency. On 32 cells the induction did not finish within 12
-minutes, so that size is bounded at 12 cycles, which reaches no release.
+scrubber, the other interlocks and the write-back as free inputs, from any
+error-free table that holds each key once. The buffer-manager harnesses keep
+the last descriptor written per handle. On 32 cells the induction did not
+finish within 12 minutes, so that size is bounded at 12 cycles.
 
 The ingress harness (``dv/formal/bnl_ingress_bound_formal.sv``) joins the
 arbiter and the four line writers, with ports at line rate in 64-byte frames,
-the host unconstrained and a decision pipeline that never falls more than 10
-cycles behind one take per 10 cycles while records wait. That take rate is
-assumed, not shown. The FIFO bound is checked to a depth of 40 cycles from
-reset only, because the unbounded ``prove`` task (not a default task) gave no
-answer within 30 minutes. ``ingress_bound_random`` and
-``ingress_bound_late_takes`` run the harness with its checker in simulation.
+the host free and a decision pipeline that never falls more than 10 cycles
+behind one take per 10 cycles, which is assumed, not shown. The FIFO bound is
+checked to 40 cycles from reset only, because the unbounded ``prove`` task
+gave no answer within 30 minutes. ``ingress_bound_random`` and
+``ingress_bound_late_takes`` run the harness in simulation.
 
 Protocol models
 ~~~~~~~~~~~~~~~
@@ -507,8 +505,8 @@ Three Murphi models run with ``make model`` outside CI, each verifier on three
 threads under a limit of 300 s, and ``model/README.rst`` gives their cuts. The
 discard model checks the discard protocol on a 3-bit sequence number with
 losses, skew, eviction, wraparound and a restart. The decision pipeline model
-steps the pipeline cycle by cycle with its tables and interlock. The HSR ring
-model checks the ring rules of the HSR modes, which have no RTL yet. Every
+steps the pipeline with its tables and interlock. The HSR ring model checks
+the ring rules of the HSR modes, which have no RTL yet. Every
 variant must stop at a counterexample. The discard model's are repeated by
 ``tables_decide_late_copy`` (``PlanResync``) and ``tables_decide_straddle``
 (``NoStraddle``). With several threads the search order varies, so a
@@ -518,19 +516,12 @@ variant's state count can differ from run to run.
 Model (``make model``)             Result                           States  Time
 =================================  ============================  =========  =======
 ``decision_pipe``                  no error, complete              564,015  42 s
-``prp_discard``, window 1          no error, complete              266,370  30 s
-``prp_discard``, window 2          no error, complete              266,370  26 s
-``prp_discard``, window 7          no error, complete              266,370  24 s
+``prp_discard``, windows 1, 2, 7   no error, complete              266,370  24-30 s
 ``prp_discard``, ``PlanResync``    counterexample, as expected      56,651  4 s
 ``prp_discard``, ``NoStraddle``    counterexample, as expected     218,182  23 s
 ``hsr_ring``                       no error, complete              318,872  13 s
 ``hsr_coupling``                   no error, complete            2,430,351  132 s
-``hsr_coupling_lan``               counterexample, as expected       2,501  0 s
-``hsr_ring_complete``              counterexample, as expected     280,971  7 s
-``hsr_ring_complete_nohold``       counterexample, as expected     775,488  21 s
-``hsr_ring_deliver``               counterexample, as expected      16,055  0 s
-``hsr_ring_small``                 counterexample, as expected       9,253  1 s
-``hsr_ring_small_nohold``          counterexample, as expected      47,143  1 s
+six other ``hsr_*`` variants       counterexample each, up to      775,488  0-21 s
 =================================  ============================  =========  =======
 
 Planted faults
@@ -615,13 +606,10 @@ Test                                Result
 Coverage figures
 ~~~~~~~~~~~~~~~~
 
-The figures below are of ``make coverage`` on this tree, with the tests of
-``dv/coverage_tests.list`` (35 tests on 7 models). Every test passed, and 186
-of the 186 cover points were hit. The run of every test from which the list
-was picked gave 99.1 % of lines and 97.0 % of branches for the block. lcov
-counts a branch once for each instance, so the branch figures of the picked
-list are lower where a unit testbench that is no longer built held other
-instances of the same point (the list's header gives the counts).
+The figures below are of ``make coverage`` on this tree (35 tests on 7 models,
+every test passed, 186 of 186 cover points). lcov counts a branch once per
+instance, so the branches are fewer than in a run of every test, which gave
+99.1 % and 97.0 % for the block.
 
 ===========  ========================  ===========================
 Unit         Lines                     Branches
@@ -721,16 +709,13 @@ node table, 256 entries    112,743      16  88.5 / 0.0      42.1 / 0.0  601.4 / 
 
 The decision pipeline is laid out without its three tables, each net to a
 table becoming a unit port, and ``make pnr`` moves each macro by less than
-half a track so that its M4 pins lie between two M5 tracks. With the pins
-centred under an M5 track instead, the router put its access via on the pin,
-within 13 nm of the register file's own M4 power rail, and still left 739
-violations after 12 passes.
+half a track so that its M4 pins lie between two M5 tracks, which keeps the
+router's access vias off the register files' M4 power rails.
 
 The six units with macros were laid out together from one synthesis of this
-tree, with ``NUM_CORES`` at 3 each. The other six rows are of earlier runs of
-the same steps. Their RTL has not changed since, and the netlists that
-``make pnr`` cuts for them from this tree's synthesis are identical to those of
-the synthesis before the last RTL change.
+tree. The RTL of the other six has not changed since their rows were taken,
+and their cut netlists are the same from this tree's synthesis as from one
+before its last RTL change.
 
 Equivalence of the routed units
 -------------------------------
@@ -772,43 +757,33 @@ Unit                  Module and parameters                            Cells, ma
 ====================  ===============================================  ===============  ================  ======  ======  =====
 
 The hash is the first 12 digits of the netlist's SHA-256, because layouts are
-not kept in the repository. The proof of ``decide`` has given no answer, so
-``make eq`` fails on it. Its row is the run from power-up with the reference's
-unknown values taken as don't-cares, which found no relation between the
-registers after 399 s. On the layout of the same unit before the tables'
-parameters changed, the run from power-up with unknown values free ended the
-same way after 1,210 s, and a run after two reset cycles, with the registers
-that the reset leaves unset chosen freely, ended after 1,980 s of its 2,400 s
-budget without a difference or a proof. On this tree's layout, the run after
-two reset cycles with unknown values as don't-cares used up its search share
-after 2,709 s of 3,000 s, also without a difference. About 1,950 register bits
-of the reference have no partner among the netlist's flip-flops (constants,
-merged registers and others), which the proof has to find without hints. The
-parameters of each table are those of ``EQ_UNITS`` and ``EQ_FULL_UNITS`` in
-the Makefile.
+not kept in the repository. The parameters of each table are those of
+``EQ_UNITS`` and ``EQ_FULL_UNITS`` in the Makefile. Four proofs of ``decide``
+gave no answer, from power-up with the reference's unknown values free (1,210
+s) and as don't-cares (399 s, the row), and after two reset cycles with unset
+registers chosen freely (1,980 s) and with don't-cares as well (2,709 s).
+About 1,950 register bits of the reference have no partner among the netlist's
+flip-flops, which the proof has to find without hints.
 
 Proof from reset
 ~~~~~~~~~~~~~~~~
 
-``make eq-reset`` proves each unit from two cycles of reset, comparing data
-outputs only with their valid (``syn/eq_reset_outputs.txt``), once every
-register that the reset leaves unset matches an entry of
-``syn/unreset_registers.txt``. Only the ingress and editor units have entries,
-all of them data registers read under a reset valid or count. Their proofs
-ended with no answer after 2,243 s and 1,127 s, and the other units fail as
-untraced, so ``make eq`` from power-up stands as the equivalence sign-off.
+``make eq-reset`` proves each unit from two cycles of reset once every
+register that the reset leaves unset is listed in
+``syn/unreset_registers.txt``, comparing data outputs with their valid
+(``syn/eq_reset_outputs.txt``). Only the ingress and editor units are listed,
+and their proofs gave no answer after 2,243 s and 1,127 s, so ``make eq`` from
+power-up is the equivalence sign-off.
 
 Run time of CI
 --------------
 
 CI must finish ``.ci/run`` within 60 minutes on two cores and aims at half an
-hour. We ran ``.ci/run`` on a clean clone of this tree with an empty ``HOME``,
-confined to two cores of an eight-core machine (``taskset -c 0,1``), so that
-every job count came from those two cores. The other cores were not idle: a
-netlist simulation ran on two of them for the first 11 minutes and an
-equivalence proof on four others throughout. The earlier stage figures of the
-tree before the cuts below were taken on the same machine under a load of 10
-to 30, so their CPU seconds are those of a busier machine.
+hour. We ran ``.ci/run`` on a clean clone of this tree with an empty ``HOME``
+on two cores of an eight-core machine (``taskset -c 0,1``), while a netlist
+simulation ran on two other cores for its first 11 minutes and an equivalence
+proof on four others. The figures before the cuts were taken stage by stage on
+the same machine under a load of 10 to 30.
 
 =======================  ======================  ===============  ===============
 Stage of ``make ci``     Two cores, wall         CPU s            CPU s before
@@ -821,34 +796,20 @@ Stage of ``make ci``     Two cores, wall         CPU s            CPU s before
 Whole ``.ci/run``        4,277 s (71.3 min)      8,175            about 13,500
 =======================  ======================  ===============  ===============
 
-The CPU seconds of a stage are those its runner prints for its simulations,
-builds and proofs, and the whole run's are the user and system time of
-``.ci/run`` with its children. These cuts were made:
-
-- ``make coverage`` runs the 35 tests of ``dv/coverage_tests.list`` on 7
-  models instead of every test on 17, and the top-level testbench calls its
-  tests from one initial block per group, so that its coverage model builds
-  in parallel at ``-O1``, with the test sequences at ``-O0``.
-- The three worst-rate runs are 7,500 frames long with LAN B 100 ppm fast,
-  which slides the two LANs through a whole frame period as the 15,000
-  frames at 70 ppm did, and ``top_max_skew_line_rate`` runs in ``make
-  test-long``.
-- Each simulation of a planted fault ends at its first error, and the two
-  waived rows run outside CI.
-- The buffer-manager inductions use bitwuzla.
-
-The run misses both figures: 71.3 minutes on two cores against 60,
-and 8,175 CPU seconds against the half of the tree before the cuts.
-``make test`` alone takes 2,264 s on two cores, because the
-top-level tests take about 4,000 CPU seconds in the simulator and most of them
-measure a target or carry a length whose reason stands in ``tests.list``.
+The CPU seconds of a stage are those its runner prints, and the whole run's
+are the user and system time of ``.ci/run`` with its children. ``make
+coverage`` now runs the picked list, the worst-rate runs are 7,500 frames with
+LAN B 100 ppm fast, a planted fault's simulation ends at its first error and
+the waived rows run outside CI. ``make test`` alone takes 2,264 s on two
+cores, because the top-level tests take about 4,000 CPU seconds and most of
+them measure a target or carry a length whose reason stands in ``tests.list``.
 
 Known issues
 ------------
 
-Each item is open on this tree, with its reason. A test that fails stays in
-its ``tests.list`` and in ``dv/known_failures.list``, so ``make test``
-reports it without failing. Items marked (release) are listed under Release.
+Each item is open on this tree, with its reason. A failing test stays in its
+``tests.list`` and in ``dv/known_failures.list``, which ``make test`` reports
+without failing. Items marked (release) block the release.
 
 - ``top_seq_restart`` fails. It restarts a node while LAN B still carries
   earlier copies, outside the restart limit, and three late copies are
@@ -863,11 +824,9 @@ reports it without failing. Items marked (release) are listed under Release.
 - ``top_drop_forget_limit`` ages entries by moving their stamps back through
   table writes, not by a second of simulated time, so the held learn time
   after 16,384 ticks is reached by no test and not modelled.
-- That the restart rule never fires without a restart rests on the late-copy
-  limit, because the discard model cannot reach that distance. No test comes
-  close.
 - A late copy lagging by 32,768 frames or more, or such a run lost on both
-  LANs, can be delivered twice. Both are outside the limits and untested.
+  LANs, can be delivered twice, outside the limits and untested. That the
+  restart rule never fires without a restart rests on the same limit.
 - The port FIFO bound under host load is checked to a depth of 40 cycles only,
   because its unbounded proof gave no answer in 30 minutes.
 - The decision pipeline takes a record every 2.52 cycles with 64 nodes and
@@ -885,40 +844,29 @@ reports it without failing. Items marked (release) are listed under Release.
 - ``top_random_start_*`` with seed 80 is open under Verilator, because that
   seed tripped a release-unit FIFO assertion and has not been run since the
   checker fix.
-- A run stopped while the simulator builds a model can corrupt its cache, so
-  ``build/test/cache`` must be removed after such a stop.
+- A run stopped while the simulator builds a model can corrupt its cache
+  (remove ``build/test/cache`` after such a stop).
 - Table access while ``busy``, the latched high counter word, clamping below
   eight classes and offsets 0x08C and 0x09C are unchecked, because the
   register tests run on the default build only.
 - ``top_regs_counters`` leaves ``NO_BUFFER``, ``FLUSHED``, the uncorrectable
   and audit counters and the eviction counters to the fault tests, whose
   checks of them have not been reviewed.
-- Cell conservation is unbounded only on 4 cells, because the 32-cell
-  induction did not finish in 12 minutes.
-- The hashed-table proof leaves out ECC errors and indexed writes of a key
-  held elsewhere, which only ``tables_engine_ecc`` and
-  ``tables_decide_table_access`` exercise.
+- Cell conservation is unbounded only on 4 cells (the 32-cell induction did
+  not finish in 12 minutes), and the hashed-table proof leaves out ECC errors
+  and indexed writes of a key held elsewhere (simulated only).
 - No proof covers the release of a handle or loss in the crossing FIFOs,
   because no such job is written.
 - ``make eq`` fails on the decision pipeline (release), because four proofs,
   from power-up and after reset cycles, ended with no answer.
-- In the place-and-route build the decision pipeline is wired to a proxy
-  table of 128 entries, while ``make pnr`` lays out the one of 512 entries.
-  Their ports differ only in the widths of the set fields.
-- The ports between the decision pipeline and its tables take the unit
-  budget of ``syn/bnl_unit.sdc`` (40% of the period on either side), which
-  has not been checked against the tables' real input and output times.
-- ``make coverage`` runs a picked list, and 112 cover points rest on one
-  picked test each. A change that moves such a test's stimulus can leave its
-  point missed, and ``make coverage`` then fails until ``make
-  coverage-full`` and ``make coverage-pick`` make the list again. The list
-  was picked from a run of the testbench before its tests moved into one
-  initial block per group, which changes the order in which Verilator seeds
-  its processes.
-- The simulator keeps a fast linked form of each model in its cache, and
-  builds a slower program when it finds too little free memory while it
-  links. The top-level tests then take two to three times their CPU time.
-  ``make test`` names each cache entry left without its linked form.
+- The decision pipeline's ports to its tables take the unit budget of
+  ``syn/bnl_unit.sdc``, unchecked against the tables' real times, and ``make
+  pnr`` lays out the 512-entry proxy table beside a pipeline built for 128.
+- 112 cover points rest on one picked test each, so a change of such a
+  test's stimulus can make ``make coverage`` fail until ``make
+  coverage-full`` and ``make coverage-pick`` pick the list again.
+- Under memory pressure the simulator builds a slower form of a model, which
+  takes two to three times the CPU time. ``make test`` names such entries.
 - The forwarding unit is laid out at the reduced size, because its full-size
   run left thousands of M4 spacing violations.
 - The whole block has not been laid out, because it is far above 40,000 cells,
@@ -931,8 +879,7 @@ reports it without failing. Items marked (release) are listed under Release.
 - ``make eq-reset`` gives no pass, because the proofs from reset ended with no
   answer or are untraced. ``make eq`` from power-up is the equivalence
   sign-off.
-- No test checks the cycle in which the audit takes up a committed interval,
-  because none times the audit that closely.
+- No test times the cycle in which the audit takes up a committed interval.
 - ``.ci/run`` took 71.3 minutes on two cores, against 60, and
   8,175 CPU seconds, more than half of the tree before the cuts
   (release). Most of it is ``make test`` (Run time of CI).
