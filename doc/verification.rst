@@ -896,5 +896,4 @@ every planted fault but the two waived rows runs in CI. These items block it:
   seconds against the half of the tree before the cuts (about 6,750)
 
 The other known issues do not block the release, each for the reason given
-in its line. ``DROP_FORGET`` is held at its limit, and the frames past a
-port's queues are checked against the bound of the interface note (DR-54).
+in its line.
