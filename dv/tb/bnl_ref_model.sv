@@ -375,10 +375,8 @@ package bnl_ref_model;
       end
     endfunction
 
-    // A node entry written through table access. Its learn time starts held
-    // back, so the live entries of earlier node entries count again.
-    function void write_node(mac_t source, logic [15:0] highest, logic [7:0] wrap);
-      logic [63:0] short_keys[$];
+    // A node entry learned now, its window based at its highest
+    function void learn_node(mac_t source, logic [15:0] highest, logic [7:0] wrap, bit held);
       nodes[source] = '{
           highest: highest,
           wrap: wrap,
@@ -389,7 +387,14 @@ package bnl_ref_model;
           kept: '{16'd0, 16'd0}
       };
       learn_time[source] = $realtime;
-      learn_held[source] = 1;
+      learn_held[source] = held;
+    endfunction
+
+    // A node entry written through table access. Its learn time starts held
+    // back, so the live entries of earlier node entries count again.
+    function void write_node(mac_t source, logic [15:0] highest, logic [7:0] wrap);
+      logic [63:0] short_keys[$];
+      learn_node(source, highest, wrap, 1);
       foreach (earlier_entry[short_key]) begin
         if (short_key[63:16] == source) short_keys.push_back(short_key);
       end
@@ -421,25 +426,14 @@ package bnl_ref_model;
       lan = port == PortLanA ? 0 : 1;
       other = 1 - lan;
       if (!nodes.exists(source)) begin
-        nodes[source] = '{
-            highest: seq,
-            wrap: 8'd0,
-            base: seq,
-            run: '{0, 0},
-            candidate: '{16'd0, 16'd0},
-            kept_valid: '{0, 0},
-            kept: '{16'd0, 16'd0}
-        };
-        learn_time[source] = $realtime;
-        learn_held[source] = 0;
+        learn_node(source, seq, 8'd0, 0);
         extended = {8'd0, seq};
       end else begin
         node = nodes[source];
 
         // extended number
         if (ahead(seq, node.highest) || seq == node.highest) begin
-          if (node.kept_valid[other] &&
-              int'(16'(node.kept[other] - seq)) < 16384) begin
+          if (node.kept_valid[other] && int'(16'(node.kept[other] - seq)) < 16384) begin
             {node.wrap, node.highest} = extend(node.wrap, node.highest, node.kept[other]);
             extended = extend(node.wrap, node.highest, seq);
           end else begin
@@ -469,7 +463,7 @@ package bnl_ref_model;
           end
           if (node.run[lan] == 4) begin
             node.base = node.candidate[lan];
-            node.run = '{0, 0};
+            node.run  = '{0, 0};
           end
         end
         nodes[source] = node;
@@ -876,8 +870,9 @@ package bnl_ref_model;
           if (port == PortInterlink && entry.got > entry.max_count) begin
             excess += entry.got - entry.max_count;
             if (entry.got > entry.max_count + 1) begin
-              fail($sformatf("interlink delivered a frame %0d times: %s", entry.got,
-                             description[digest_value]));
+              fail($sformatf(
+                   "interlink delivered a frame %0d times: %s", entry.got, description[digest_value]
+                   ));
             end
           end
         end while (expected[port].next(
