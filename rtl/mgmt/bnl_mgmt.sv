@@ -46,6 +46,7 @@ module bnl_mgmt
     input  logic                    m_axis_tready,
 
     output logic irq,
+    input  logic datapath_busy, // a word waits or moves between the ports and the buffer
 
     // UNITS
     bnl_cfg_if.mgmt        cfg,
@@ -127,7 +128,14 @@ module bnl_mgmt
   logic cfg_pending;
   logic cfg_refused;
   logic cfg_commit_refused;
+  logic cfg_mode_wait;
+  logic host_in_idle;
+  logic box_busy;
   logic [TimeW-1:0] time_offset;
+
+  // Cells in the buffer stand for every frame past the line writer, up to the
+  // last word read for egress.
+  assign box_busy = datapath_busy || !host_in_idle || status.alloc_cells != '0;
 
   bnl_mgmt_cfg u_cfg (
       .clk           (clk),
@@ -139,11 +147,13 @@ module bnl_mgmt
       .write         (cfg_write),
       .write_data    (cfg_write_data),
       .commit        (cfg_commit),
+      .box_busy      (box_busy),
       .active        (cfg.cfg),
       .time_offset   (time_offset),
       .pending       (cfg_pending),
       .refused       (cfg_refused),
-      .commit_refused(cfg_commit_refused)
+      .commit_refused(cfg_commit_refused),
+      .mode_wait     (cfg_mode_wait)
   );
 
   // UNIT EVENTS
@@ -203,6 +213,7 @@ module bnl_mgmt
       .cfg_pending     (cfg_pending),
       .cfg_refused     (cfg_refused),
       .commit_refused  (cfg_commit_refused),
+      .commit_waiting  (cfg_mode_wait),
       .time_offset     (time_offset),
       .mib_read_request(mib_read_request),
       .mib_read_index  (mib_read_index),
@@ -244,6 +255,8 @@ module bnl_mgmt
       .rst            (rst),
       .rst_bus        (rst_bus),
       .enable         (link.up[PORT_HOST]),
+      .hold           (cfg_mode_wait),
+      .idle           (host_in_idle),
       .s_axis_tdata   (s_axis_tdata),
       .s_axis_tkeep   (s_axis_tkeep),
       .s_axis_tlast   (s_axis_tlast),

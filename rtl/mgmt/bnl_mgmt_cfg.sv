@@ -1,7 +1,12 @@
 // Shadow and active copies of the configuration registers.
 module bnl_mgmt_cfg
   import bnl_pkg::*;
-(
+#(
+    // A frame that a port started before its disable reached the MAC shows its
+    // first word in the core well within this many cycles, and every later word
+    // follows within a few cycles, so a box idle this long holds no such frame.
+    parameter int QuietCycles = 512
+) (
     input logic clk,
     input logic rst,
     input logic rst_bus, // with rst: power-up, clears the box mode
@@ -13,13 +18,15 @@ module bnl_mgmt_cfg
     input  logic                 write,       // pulse, write_data already merged
     input  logic [AxilDataW-1:0] write_data,
     input  logic                 commit,
+    input  logic                 box_busy,    // a frame of ports 0 to 2 or the host is inside
 
     // ACTIVE CONFIGURATION
     output cfg_t             active,
     output logic [TimeW-1:0] time_offset,
     output logic             pending,
-    output logic             refused,        // pulse, the commit copied nothing
-    output logic             commit_refused  // until the next commit carried out
+    output logic             refused,         // pulse, the commit copied nothing
+    output logic             commit_refused,  // until the next commit carried out
+    output logic             mode_wait        // a mode commit waits for the box to drain
 );
 
   // RESET VALUES
@@ -240,6 +247,33 @@ module bnl_mgmt_cfg
   assign net_id_missing = mode_is_coupling(shadow.box_mode) && shadow.prp_net_id == '0;
   assign commit_refuse = (mode_change && !ports_stopped) || net_id_missing;
 
+  // BOX DRAIN
+  // A mode commit that passes the rule waits until the box has been idle for
+  // QuietCycles with ports 0 to 2 stopped. While it waits, the rule is applied
+  // again in every cycle to the shadow as it stands, so a later commit or a
+  // shadow write is taken along, and a commit without a mode change ends the
+  // wait at once.
+  localparam int QuietW = $clog2(QuietCycles + 1);
+
+  logic [QuietW-1:0] quiet_count;
+  logic quiet;
+  logic attempt;
+  logic held;
+  logic carry;
+
+  always_ff @(posedge clk) begin
+    if (rst || box_busy || !ports_stopped) begin
+      quiet_count <= '0;
+    end else if (!quiet) begin
+      quiet_count <= quiet_count + 1'b1;
+    end
+  end
+
+  assign quiet = quiet_count == QuietW'(QuietCycles);
+  assign attempt = commit || mode_wait;
+  assign held = mode_change && !quiet;
+  assign carry = attempt && !commit_refuse && !held;
+
   // SHADOW WRITE AND COMMIT
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -250,15 +284,19 @@ module bnl_mgmt_cfg
       pending <= 1'b0;
       refused <= 1'b0;
       commit_refused <= 1'b0;
+      mode_wait <= 1'b0;
     end else begin
-      refused <= commit && commit_refuse;
+      refused   <= attempt && commit_refuse;
+      mode_wait <= attempt && !commit_refuse && held;
 
-      if (commit && !commit_refuse) begin
+      if (attempt && !commit_refuse && held) begin
+        pending <= 1'b1;
+      end else if (carry) begin
         active <= shadow;
         time_offset <= shadow_offset;
         pending <= 1'b0;
         commit_refused <= 1'b0;
-      end else if (commit) begin
+      end else if (attempt && commit_refuse) begin
         commit_refused <= 1'b1;
       end
 

@@ -6,6 +6,10 @@ module bnl_mgmt_cfg_checker
     input logic rst,
     input logic rst_bus,
     input logic commit,
+    input logic box_busy,
+    input logic quiet,
+    input logic mode_wait,
+    input logic pending,
     input cfg_t shadow,
     input cfg_t active,
     input logic refused,
@@ -30,6 +34,11 @@ module bnl_mgmt_cfg_checker
 
   always @(posedge clk) checks_on <= power_up_seen;
 
+  // A held mode commit is tried again in every cycle.
+  logic attempt;
+
+  assign attempt = commit || mode_wait;
+
   // MODE CHANGE
   a_mode_change_ports_stopped :
   assert property (@(posedge clk) disable iff (!checks_on) ($changed(
@@ -39,9 +48,44 @@ module bnl_mgmt_cfg_checker
   )) && !$past(
       rst && rst_bus
   ) |-> $past(
-      commit && !rst && active.port_enable[PORT_INTERLINK:PORT_LAN_A] == '0
+      attempt && !rst && active.port_enable[PORT_INTERLINK:PORT_LAN_A] == '0
   ))
   else $error("box mode or net identifier changed while port 0, 1 or 2 was enabled");
+
+  a_mode_change_quiet :
+  assert property (@(posedge clk) disable iff (!checks_on) ($changed(
+      active.box_mode
+  ) || $changed(
+      active.prp_net_id
+  )) && !$past(
+      rst && rst_bus
+  ) |-> $past(
+      quiet
+  ))
+  else $error("box mode or net identifier changed before the box was drained");
+
+  a_busy_restarts_quiet :
+  assert property (@(posedge clk) disable iff (!checks_on) $past(box_busy) |-> !quiet)
+  else $error("the box counted as drained right after a busy cycle");
+
+  // HELD COMMIT
+  a_wait_copies_nothing :
+  assert property (@(posedge clk) disable iff (!checks_on) mode_wait && !$past(
+      rst
+  ) |-> $stable(
+      active
+  ))
+  else $error("the active configuration changed while a mode commit was held");
+
+  a_wait_pending :
+  assert property (@(posedge clk) disable iff (!checks_on) mode_wait |-> pending && !refused)
+  else $error("a held mode commit without STATUS.commit_pending");
+
+  a_wait_has_mode_change :
+  assert property (@(posedge clk) disable iff (!checks_on) mode_wait |-> $past(
+      shadow.box_mode != active.box_mode || shadow.prp_net_id != active.prp_net_id
+  ))
+  else $error("a commit was held without a mode change");
 
   a_coupling_has_net_id :
   assert property (@(posedge clk) disable iff (!checks_on) !(mode_is_coupling(
@@ -56,21 +100,21 @@ module bnl_mgmt_cfg_checker
 
   a_refused_without_net_id :
   assert property (@(posedge clk) disable iff (!checks_on) $past(
-      commit && !rst && mode_is_coupling(shadow.box_mode) && shadow.prp_net_id == '0
+      attempt && !rst && mode_is_coupling(shadow.box_mode) && shadow.prp_net_id == '0
   ) |-> refused)
   else $error("commit of a coupling mode with net identifier 0 was carried out");
 
   a_refused_with_ports_enabled :
   assert property (@(posedge clk) disable iff (!checks_on) $past(
-      commit && !rst && active.port_enable[PORT_INTERLINK:PORT_LAN_A] != '0
+      attempt && !rst && active.port_enable[PORT_INTERLINK:PORT_LAN_A] != '0
       && (shadow.box_mode != active.box_mode || shadow.prp_net_id != active.prp_net_id)
   ) |-> refused)
   else $error("mode commit carried out while port 0, 1 or 2 was enabled");
 
   a_carried_copies_shadow :
   assert property (@(posedge clk) disable iff (!checks_on) $past(
-      commit && !rst
-  ) && !refused |-> active == $past(
+      attempt && !rst
+  ) && !refused && !mode_wait |-> active == $past(
       shadow
   ) && !commit_refused)
   else $error("a commit carried out did not copy the shadow or left commit_refused set");
@@ -81,7 +125,7 @@ module bnl_mgmt_cfg_checker
 
   a_refused_status_held :
   assert property (@(posedge clk) disable iff (!checks_on) $past(
-      commit_refused && !commit && !rst
+      commit_refused && !attempt && !rst
   ) |-> commit_refused)
   else $error("STATUS.commit_refused cleared without a commit or reset");
 

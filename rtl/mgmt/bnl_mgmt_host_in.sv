@@ -6,6 +6,8 @@ module bnl_mgmt_host_in
     input logic rst,
     input logic rst_bus,
     input logic enable,   // host port enabled in the committed configuration
+    input logic hold,     // take no new packet, a mode commit waits
+    output logic idle,    // no packet on the pins or inside
 
     // HOST STREAM
     input  logic [      DataW-1:0] s_axis_tdata,
@@ -54,7 +56,10 @@ module bnl_mgmt_host_in
           last: s_axis_tlast,
           user: s_axis_tuser
       };
-  assign s_axis_tready = !rst && !rst_bus && !core_hold && (drop_rest || skid_room);
+  // A mode commit stops the stream only between packets, so that no packet
+  // is split across two modes.
+  assign s_axis_tready = !rst && !rst_bus && !core_hold && !(hold && !axis_open)
+      && (drop_rest || skid_room);
   assign accept = s_axis_tvalid && s_axis_tready;
 
   always_ff @(posedge clk) begin
@@ -216,6 +221,7 @@ module bnl_mgmt_host_in
   end
 
   assign host_rx.valid = out_valid;
+  assign idle = !axis_open && !skid_valid && !out_valid && !frame_open && !terminate;
   assign host_rx.word = out_word;
 
   // Counts of a good frame go out with its last word.

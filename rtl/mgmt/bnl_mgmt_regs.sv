@@ -35,6 +35,7 @@ module bnl_mgmt_regs
     input  logic                 cfg_pending,
     input  logic                 cfg_refused,     // pulse
     input  logic                 commit_refused,
+    input  logic                 commit_waiting,
     input  logic [    TimeW-1:0] time_offset,
 
     // COUNTERS
@@ -473,7 +474,9 @@ module bnl_mgmt_regs
         RegVersion[AxilAddrW-1:2]: local_value = BlockVersion;
         RegCommit[AxilAddrW-1:2]: local_value = '0;
         RegStatus[AxilAddrW-1:2]:
-        local_value[4:0] = {commit_refused, cfg_pending, inject.armed, table_busy, mib_ready};
+        local_value[5:0] = {
+          commit_waiting, commit_refused, cfg_pending, inject.armed, table_busy, mib_ready
+        };
         RegIrqStatus[AxilAddrW-1:2]: local_value[NumIrqs-1:0] = irq_status;
         RegIrqEnable[AxilAddrW-1:2]: local_value[NumIrqs-1:0] = irq_enable;
         RegIrqRaw[AxilAddrW-1:2]: local_value[NumIrqs-1:0] = irq_status & irq_enable;

@@ -282,6 +282,29 @@ module bnl_top
       .events  (sup_events)
   );
 
+  // DATAPATH ACTIVITY
+  // Registered once, because it gathers valids from every unit. The mode
+  // commit waits far longer than a cycle anyway.
+  logic datapath_busy;
+  logic [NumXgmii-1:0] port_words;
+  logic [NumPorts-1:0] read_words;
+
+  for (genvar p = 0; p < NumXgmii; p++) begin : g_port_words
+    assign port_words[p] = port_rx[p].valid || port_tx[p].valid;
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_read_words
+    assign read_words[p] = rd[p].valid;
+  end
+
+  always_ff @(posedge clk_core) begin
+    if (rst_core_q) begin
+      datapath_busy <= 1'b0;
+    end else begin
+      datapath_busy <= |{port_words, read_words, sup_rx.valid, host_tx.valid};
+    end
+  end
+
   // MANAGEMENT AND HOST PORT
   bnl_mgmt #(
       .NumEventSources(NumEventSources)
@@ -321,6 +344,7 @@ module bnl_top
       .m_axis_tvalid (m_axis_tvalid),
       .m_axis_tready (m_axis_tready),
       .irq           (irq),
+      .datapath_busy (datapath_busy),
       .cfg           (cfg_bus),
       .link          (link),
       .time_bus      (time_bus),
