@@ -7,6 +7,20 @@ task automatic hsr_write(logic [AxilAddrW-1:0] addr, logic [31:0] data);
 endtask
 
 // Commits and compares the outcome with the commit rule of the model.
+// A mode commit waits until the box has drained, which takes about 140 port
+// cycles on an idle box.
+task automatic commit_settle(output logic [31:0] status);
+  int polls;
+  reg_read(RegStatus, status);
+  polls = 0;
+  while (status[5] && polls < 100) begin
+    port_cycles(16);
+    reg_read(RegStatus, status);
+    polls++;
+  end
+  if (status[5]) tb_fail($sformatf("STATUS %h: mode commit still waiting", status));
+endtask
+
 task automatic hsr_commit_expect(bit refused);
   logic [31:0] status;
   bit predicted;
@@ -16,7 +30,7 @@ task automatic hsr_commit_expect(bit refused);
     tb_fail($sformatf("test expects commit refused %0d, model %0d", refused, predicted));
   end
   port_cycles(4);
-  reg_read(RegStatus, status);
+  commit_settle(status);
   if (status[4] != predicted) begin
     tb_fail($sformatf("STATUS %h after a commit, commit_refused expected %0d", status, predicted));
   end

@@ -24,18 +24,20 @@ module bnl_editor_checker
   );
 
   // SHORTEST FRAME
-  // A port that appends a trailer sends at least 66 bytes, the others 60.
-  logic appends;
-  int   min_out_bytes;
-
-  always_comb begin
-    if (mode_is_hsr(box_mode)) begin
-      appends = mode_is_coupling(box_mode) && PortIndex == int'(PORT_INTERLINK);
+  // A port that appends a trailer sends at least 66 bytes, the others 60. The
+  // rule follows the mode in which the frame started on the port.
+  function automatic int min_bytes_of(input box_mode_e mode);
+    logic appends;
+    if (mode_is_hsr(mode)) begin
+      appends = mode_is_coupling(mode) && PortIndex == int'(PORT_INTERLINK);
     end else begin
       appends = PortIndex < NumLans;
     end
-    min_out_bytes = appends ? MinStoredBytes + TrailerBytes : MinStoredBytes;
-  end
+    return appends ? MinStoredBytes + TrailerBytes : MinStoredBytes;
+  endfunction
+
+  box_mode_e frame_mode;
+  int min_out_bytes;
 
   logic tx_fire;
 
@@ -50,8 +52,10 @@ module bnl_editor_checker
     if (rst) begin
       in_frame <= 1'b0;
       frame_bytes <= 0;
+      frame_mode <= MODE_PRP;
     end else if (tx_fire) begin
       in_frame <= !tx_word.last;
+      if (tx_word.first) frame_mode <= box_mode;
       frame_bytes <= tx_word.first ? int'(tx_word.bytes) : frame_bytes + int'(tx_word.bytes);
     end else if (link_up && !link_was_up) begin
       // A closing word still waiting when the link returns is withdrawn,
@@ -117,6 +121,18 @@ module bnl_editor_checker
   assert property (@(posedge clk) disable iff (rst || !checks_on)
       tx_valid && tx_word.ptp_update |-> tx_word.first && PortIndex < NumXgmii)
   else $error("port %0d: PTP update flag misplaced", PortIndex);
+
+  assign min_out_bytes = min_bytes_of((tx_fire && tx_word.first) ? box_mode : frame_mode);
+
+  // The mode commit waits for the box to drain, so the mode never changes
+  // under a frame on a usable port.
+  a_mode_steady :
+  assert property (@(posedge clk) disable iff (rst || !checks_on) link_up && $past(
+      link_up
+  ) && in_frame |-> $stable(
+      box_mode
+  ))
+  else $error("port %0d: box mode changed inside a frame", PortIndex);
 
   a_min_length :
   assert property (@(posedge clk) disable iff (rst || !checks_on)
