@@ -1817,6 +1817,7 @@ module bnl_tb;
     start_group();
     case (test_name)
       "top_hsr_mode_change": test_hsr_mode_change();
+      "top_hsr_mode_in_flight": test_hsr_mode_in_flight();
       "top_hsr_san": test_hsr_san_pcap();
       "top_hsr_through_unicast": test_hsr_through_unicast();
       "top_hsr_circulation": test_hsr_circulation();

@@ -432,6 +432,81 @@ task automatic test_hsr_mode_change();
   end
 endtask
 
+// MODE CHANGE WITH FRAMES INSIDE
+// PRP frames for the host are held inside the box by a stalled host while
+// ports 0 to 2 are stopped and HSR-SAN is committed. The commit must wait
+// until the host has taken them, each under the PRP rules that the model
+// applied at its ingress, and the host stream is held between packets for
+// as long as the commit waits.
+task automatic test_hsr_mode_in_flight();
+  localparam int Dan = 220;
+  localparam int HeldFrames = 6;
+  logic [31:0] status;
+  int host_before;
+  int taken_beats;
+
+  step("PRP frames for the host held inside the box");
+  host_out.ready_percent = 0;
+  host_before = model.frames_out[3];
+  for (int i = 0; i < HeldFrames; i++) begin
+    void'(push_pair(Dan, random_length(64, 600), i % 3, 1, 1, 0, BoxMac));
+  end
+  while (!(lan_a_in.idle() && lan_b_in.idle())) port_cycles(16);
+  port_cycles(200);
+
+  step("ports stopped and HSR-SAN committed with the frames inside");
+  hsr_write(RegPortEnable, 32'h8);
+  hsr_commit_expect(0);
+  hsr_write(RegBoxMode, 32'h11);
+  commit();
+  if (model.cfg_commit()) tb_fail("the model refused the mode commit");
+  port_cycles(8);
+  reg_read(RegStatus, status);
+  if (!status[5] || !status[3] || status[4]) begin
+    tb_fail($sformatf("STATUS %h: mode commit not held with frames inside", status));
+  end
+  port_cycles(2000);
+  reg_read(RegStatus, status);
+  if (!status[5]) begin
+    tb_fail($sformatf("STATUS %h: mode commit ended while frames were inside", status));
+  end
+  if (model.frames_out[3] != host_before) tb_fail("the stalled host received a frame");
+
+  // The model cannot tell when the held packet enters, so it may be lost.
+  step("host stream held between packets during the wait");
+  push_host(new_frame(BoxMac, 100), 4'b0001, 1);
+  taken_beats = 0;
+  repeat (400) begin
+    @(posedge clk_core);
+    if (s_axis_tvalid && s_axis_tready) taken_beats++;
+  end
+  if (taken_beats != 0 || !s_axis_tvalid) begin
+    tb_fail($sformatf("host stream took %0d beats during the wait (tvalid %b)", taken_beats,
+                      s_axis_tvalid));
+  end
+
+  step("the host takes its frames and the commit follows");
+  host_out.ready_percent = 70;
+  commit_settle(status);
+  if (status[3] || status[4]) tb_fail($sformatf("STATUS %h after the held commit", status));
+  drain();
+  if (model.frames_out[3] != host_before + HeldFrames) begin
+    tb_fail($sformatf("%0d of %0d held frames reached the host", model.frames_out[3] - host_before,
+                      HeldFrames));
+  end
+  hsr_expect_box_mode(7'h11, "after the held commit");
+
+  step("HSR-SAN traffic after the ports are enabled again");
+  hsr_write(RegPortEnable, 32'hF);
+  hsr_commit_expect(0);
+  wait_usable(4'hF);
+  ring = new(3, -1, 3'd1, 1);
+  ring.box_mac = BoxMac;
+  hsr_learn_sans(3);
+  hsr_mixed_traffic(20);
+  drain();
+endtask
+
 // HSR-SAN BOTH WAYS WITH THE DISSECTOR
 task automatic test_hsr_san_pcap();
   int rounds;
