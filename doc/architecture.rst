@@ -617,8 +617,15 @@ can register it once where it enters.
        limit
    * - Management
      - ``BOX_MODE``, ``PRP_NET_ID`` and ``RING_HOLD``, the commit rule with
-       its refused status and interrupt, the eight new box counters, and the
-       mode registers kept through a core reset alone
+       its refused status and interrupt, the mode commit held until the box
+       has drained, the eight new box counters, and the mode registers kept
+       through a core reset alone
+   * - Top level and management
+     - One registered busy flag gathers the valids of the port FIFOs, the
+       supervision source, the port readers and the host egress. The
+       management block adds the host input stage and the allocated cell
+       count, and holds the host stream between packets while a mode commit
+       waits
 
 Ring records in the decision pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -449,7 +449,8 @@ rest of the box does with host frames.
 - A frame that finds no free cell is counted in ``MIB_NO_BUFFER`` of port 3.
 - ``s_axis_tready`` may be low for any number of cycles, while the XGMII
   ports use the ingress word cycles or while the host channel is held (see
-  `Ingress service`_).
+  `Ingress service`_), and between packets while a mode commit is held (see
+  `Modes and commit`_).
 - Frames to the host are padded to at least 60 bytes and carry no FCS. A
   frame from a LAN has its valid trailer removed, and ``tuser`` tells that it
   had one.
@@ -535,8 +536,10 @@ here.
   dropped and counted in ``MIB_RX_DISABLED``.
 - Changing ``SEQ_WINDOW`` or a forget time rewrites no table entry. The new
   value applies to the lookups that follow.
-- A commit that changes ``BOX_MODE`` or ``PRP_NET_ID`` is carried out or
-  refused as a whole by the rule under `Modes and commit`_.
+- A commit that changes ``BOX_MODE`` or ``PRP_NET_ID`` is carried out,
+  held or refused as a whole by the rule under `Modes and commit`_. A held
+  mode commit is carried out only once no frame of ports 0 to 2 or the host
+  is inside the box, so every frame is handled in one mode from end to end.
 
 Frame formats
 -------------
@@ -1375,6 +1378,42 @@ refused, and so is a commit that would make a coupling mode active with
 The rule looks at the active port enables, so a commit that clears them and
 changes the mode at once is refused while the ports are enabled. Software
 commits the disabled ports first, then the mode, then enables the ports again.
+
+A mode commit that passes the rule is held until the box has drained. It is
+carried out in the first cycle in which the box has been idle for 512
+consecutive core cycles (0.89 us) with bits 0 to 2 of the active
+``PORT_ENABLE`` clear. The box is idle in a cycle when none of these holds:
+
+- a word waits in the receive FIFO of port 0, 1 or 2, or in the transmit
+  FIFO of any port,
+- a host packet is open on ``s_axis`` or waits in the host input stage,
+- a supervision frame is being written,
+- a buffer cell is allocated (every frame between the line writer and the
+  reader of its last word holds one),
+- a port reader or the editor offers a word to a port or to ``m_axis``.
+
+The idle time covers the frames that a MAC began to receive before the
+disable reached it, because such a frame reaches the core well within it.
+While the commit is held:
+
+- ``STATUS.commit_pending`` and ``STATUS.commit_waiting`` are set, and
+  nothing of the shadow is active yet.
+- ``s_axis_tready`` is low between packets, so a host sender sees the stream
+  stall at its next packet boundary. A packet already open on the pins is
+  taken to its end first. The held packets enter after the commit and are
+  handled in the new mode.
+- The rule is applied again in every cycle to the shadow as it stands. A
+  register written during the wait is therefore taken along when the commit
+  is carried out, a commit whose shadow holds the active mode is carried out
+  at once and ends the wait, and a shadow that breaks the rule ends the wait
+  as a refused commit.
+- A core reset ends the wait. The active mode is kept, as for every core
+  reset.
+
+The wait has no time limit. A box that never drains, for example because the
+host keeps ``m_axis_tready`` low with frames queued for it, keeps the commit
+held, the host stream stalled and ``STATUS.commit_waiting`` set until the box
+drains, software commits the active mode again, or the core is reset.
 
 A commit that changes ``BOX_MODE`` clears the node table and the drop table.
 Every set of both tables reads as empty for the records that follow, as after

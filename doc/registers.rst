@@ -56,10 +56,16 @@ A commit that changes ``BOX_MODE`` empties the node and drop tables. The proxy
 table, the send counters and the box counter are kept. A change of
 ``PRP_NET_ID`` alone clears nothing.
 
-Frames that entered on ports 0 to 2 before they were disabled, and are still
-inside the box at the mode commit, can be handled under either mode. Software
-should therefore wait for those frames to leave before it commits the new
-mode, for example until ``FREE_CELLS`` shows the buffer drained.
+A mode commit that meets the rule is held until the box has drained of
+frames from ports 0 to 2 and the host. While it is held, ``STATUS.commit_pending``
+and ``STATUS.commit_waiting`` read 1, the active configuration is unchanged
+and the host stream takes no new packet. The commit is carried out once the
+box has been idle for 512 core cycles, which the interface description
+defines. The rule is applied again in every cycle of the wait, so a later
+write to the shadow is carried out with it, and a commit of the active mode
+ends the wait at once. A wait has no time limit. A box whose host never takes
+its frames keeps the commit held until software commits the active mode
+again or the core is reset, and a core reset keeps the active mode.
 
 Reset
 ~~~~~
@@ -321,6 +327,9 @@ STATUS
    * - 4
      - ``commit_refused``
      - The last commit was refused by the mode rule (see Mode changes)
+   * - 5
+     - ``commit_waiting``
+     - A mode commit is held until the box has drained (see Mode changes)
 
 Interrupts
 ~~~~~~~~~~
