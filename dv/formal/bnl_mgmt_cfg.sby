@@ -1,9 +1,11 @@
-# Commit rule of BOX_MODE and PRP_NET_ID, the refused commit, and the mode's
-# survival of a core reset alone, with every register write, commit and reset
-# pattern free. The prove task is an unbounded proof by induction over six
-# steps. The cover task shows a refusal for each reason, a coupling mode made
-# active, a ring mode kept through a core reset and a refusal followed by a
-# commit carried out.
+# Commit rule of BOX_MODE and PRP_NET_ID, the refused commit, the mode commit
+# held until the box has drained, and the mode's survival of a core reset
+# alone, with every register write, commit, busy and reset pattern free. The
+# harness shortens the quiet time to 3 cycles. The prove task is an unbounded
+# proof by induction over six steps. The cover task shows a refusal for each
+# reason, a coupling mode made active, a ring mode kept through a core reset,
+# a refusal followed by a commit carried out, and a held mode commit that is
+# carried out and one that is refused.
 [tasks]
 prove default
 cover default

@@ -1,4 +1,4 @@
-// Formal harness: commit rule of the box mode and its survival of a core reset alone.
+// Formal harness: commit rule of the box mode, the held mode commit, and the mode's survival of a core reset alone.
 module bnl_mgmt_cfg_formal
   import bnl_pkg::*;
 (
@@ -8,23 +8,28 @@ module bnl_mgmt_cfg_formal
     input logic [AxilAddrW-1:2] word,
     input logic                 write,
     input logic [AxilDataW-1:0] write_data,
-    input logic                 commit
+    input logic                 commit,
+    input logic                 box_busy
 );
 
   localparam logic [NetIdW-1:0] PrpNetIdReset = 3'd1;
+  localparam int QuietCycles = 3;  // short, so that the cover task reaches a carried mode commit
 
   // DESIGN UNDER PROOF
   /* verilator lint_off UNUSEDSIGNAL */  // outputs that no property here reads
   logic [AxilDataW-1:0] read_data;
   logic                 read_hit;
-  logic                 pending;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                 pending;
   cfg_t                 active;
   logic [    TimeW-1:0] time_offset;
   logic                 refused;
   logic                 commit_refused;
+  logic                 mode_wait;
 
-  bnl_mgmt_cfg u_cfg (
+  bnl_mgmt_cfg #(
+      .QuietCycles(QuietCycles)
+  ) u_cfg (
       .clk           (clk),
       .rst           (rst),
       .rst_bus       (rst_bus),
@@ -34,16 +39,22 @@ module bnl_mgmt_cfg_formal
       .write         (write),
       .write_data    (write_data),
       .commit        (commit),
+      .box_busy      (box_busy),
       .active        (active),
       .time_offset   (time_offset),
       .pending       (pending),
       .refused       (refused),
-      .commit_refused(commit_refused)
+      .commit_refused(commit_refused),
+      .mode_wait     (mode_wait)
   );
 
   cfg_t shadow;
+  logic quiet;
+  logic attempt;
 
   assign shadow = u_cfg.shadow;
+  assign quiet = u_cfg.quiet;
+  assign attempt = commit || mode_wait;
 
   // POWER-UP FIRST
   // The solver starts from the declared value, and the first cycle holds both
@@ -62,6 +73,10 @@ module bnl_mgmt_cfg_formal
   logic             past_power_up;
   logic             past_core_reset;
   logic             past_commit;
+  logic             past_attempt;
+  logic             past_quiet;
+  logic             past_busy;
+  logic             past_mode_wait;
   logic             past_ports_stopped;
   logic             past_mode_change;
   logic             past_net_id_missing;
@@ -74,6 +89,10 @@ module bnl_mgmt_cfg_formal
     past_power_up <= rst && rst_bus;
     past_core_reset <= rst && !rst_bus;
     past_commit <= commit && !rst;
+    past_attempt <= attempt && !rst;
+    past_quiet <= quiet;
+    past_busy <= box_busy;
+    past_mode_wait <= mode_wait;
     past_ports_stopped <= active.port_enable[PORT_INTERLINK:PORT_LAN_A] == '0;
     past_mode_change <= shadow.box_mode != active.box_mode
         || shadow.prp_net_id != active.prp_net_id;
@@ -98,7 +117,11 @@ module bnl_mgmt_cfg_formal
   always_ff @(posedge clk) begin
     if (!first_cycle) begin
       a_mode_change_ports_stopped :
-      assert (!active_mode_moved || past_power_up || (past_commit && past_ports_stopped));
+      assert (!active_mode_moved || past_power_up || (past_attempt && past_ports_stopped));
+
+      a_mode_change_quiet : assert (!active_mode_moved || past_power_up || past_quiet);
+
+      a_busy_restarts_quiet : assert (!past_busy || !quiet);
 
       a_coupling_has_net_id :
       assert (!(mode_is_coupling(active.box_mode) && active.prp_net_id == '0));
@@ -106,18 +129,27 @@ module bnl_mgmt_cfg_formal
       a_refused_copies_nothing :
       assert (!refused || (active == past_active && time_offset == past_time_offset));
 
-      a_refused_without_net_id : assert (!(past_commit && past_net_id_missing) || refused);
+      a_refused_without_net_id : assert (!(past_attempt && past_net_id_missing) || refused);
 
       a_refused_with_ports_enabled :
-      assert (!(past_commit && past_mode_change && !past_ports_stopped) || refused);
+      assert (!(past_attempt && past_mode_change && !past_ports_stopped) || refused);
 
       a_carried_copies_shadow :
-      assert (!past_commit || refused || (active == past_shadow && !commit_refused));
+      assert (!past_attempt || refused || mode_wait
+          || (active == past_shadow && !commit_refused));
+
+      a_wait_copies_nothing :
+      assert (!mode_wait || past_power_up || past_core_reset
+          || (active == past_active && time_offset == past_time_offset));
+
+      a_wait_pending : assert (!mode_wait || (pending && !refused));
+
+      a_wait_has_mode_change : assert (!mode_wait || past_mode_change);
 
       a_refused_status : assert (!refused || commit_refused);
 
       a_refused_status_held :
-      assert (!(past_commit_refused && !past_commit && !past_power_up && !past_core_reset)
+      assert (!(past_commit_refused && !past_attempt && !past_power_up && !past_core_reset)
           || commit_refused);
 
       a_core_reset_keeps_mode :
@@ -137,6 +169,9 @@ module bnl_mgmt_cfg_formal
       c_coupling_carried : cover (past_commit && !refused && mode_is_coupling(active.box_mode));
       c_hsr_after_core_reset :
       cover (past_core_reset && mode_is_hsr(active.box_mode) && active.port_enable != '0);
+      c_held_then_carried :
+      cover (!past_power_up && past_mode_wait && !mode_wait && !refused && active_mode_moved);
+      c_held_then_refused : cover (!past_power_up && past_mode_wait && refused);
       c_refused_then_carried :
       cover (past_commit_refused && past_commit && !refused && active_mode_moved);
     end
