@@ -52,8 +52,8 @@ module bnl_mgmt_cfg_formal
   logic quiet;
   logic attempt;
 
-  assign shadow = u_cfg.shadow;
-  assign quiet = u_cfg.quiet;
+  assign shadow  = u_cfg.shadow;
+  assign quiet   = u_cfg.quiet;
   assign attempt = commit || mode_wait;
 
   // POWER-UP FIRST
@@ -135,8 +135,7 @@ module bnl_mgmt_cfg_formal
       assert (!(past_attempt && past_mode_change && !past_ports_stopped) || refused);
 
       a_carried_copies_shadow :
-      assert (!past_attempt || refused || mode_wait
-          || (active == past_shadow && !commit_refused));
+      assert (!past_attempt || refused || mode_wait || (active == past_shadow && !commit_refused));
 
       a_wait_copies_nothing :
       assert (!mode_wait || past_power_up || past_core_reset
