@@ -1390,7 +1390,8 @@ consecutive core cycles (0.89 us) with bits 0 to 2 of the active
 - a supervision frame is being written,
 - a buffer cell is allocated (every frame between the line writer and the
   reader of its last word holds one),
-- a port reader or the editor offers a word to a port or to ``m_axis``.
+- a port reader offers a word to the editor, or the editor offers one to a
+  port or to the host output stage.
 
 The idle time covers the frames that a MAC began to receive before the
 disable reached it, because such a frame reaches the core well within it.
