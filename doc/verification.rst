@@ -407,6 +407,12 @@ Test                                    Covers        Checks
                                                       ``PRP_NET_ID`` alone and for a coupling mode with net identifier
                                                       0, tables cleared and the proxy entry kept at a mode change, PRP
                                                       to HSR-SAN to HSR-PRP-A to PRP with traffic in each.
+``top_hsr_mode_in_flight``              H             PRP frames for the host held inside by a stalled host while ports
+                                                      0 to 2 are stopped and HSR-SAN is committed. The commit waits
+                                                      (``STATUS.commit_waiting``), the host stream takes no beat during
+                                                      the wait, the six frames reach the host as the model decided them
+                                                      in PRP mode, and HSR-SAN traffic follows once the ports are
+                                                      enabled again.
 ``top_hsr_through_unicast``             HR-1          Two ring nodes exchange 2,000 unicasts at 6 Gb/s each way beside
                                                       SAN traffic. ``MIB_THROUGH_UNICAST`` rises by 2,000 and port 2
                                                       refuses nothing.
@@ -790,6 +796,9 @@ Results
 Each figure below was printed by its test in a ``make test`` run of the tree
 before the HSR modes. In ``make test`` on this tree (275 tests pass, and
 ``top_seq_restart`` fails as listed) ``top_latency`` prints 34 port cycles,
+because the worst of its 16 frames waited a few issue slots in the decision
+pipeline for a table scrub of the same set (the path of a frame without that
+wait is unchanged, and with the scrub held off both trees give 32),
 ``top_ptp_residence`` 1.490 ns and ``top_oversubscribed`` 506 and 505
 refusals. The latency, PTP, rate and gap budgets are in the architecture
 note.
@@ -1320,16 +1329,9 @@ The HSR modes add these items.
 - An own frame found by the proxy probe still runs the node stage. On a node
   miss with a live victim it moves another node's learn time in that tick
   one tick later, which is harmless.
-- A record classified before a mode change but issued after it keeps the
-  old mode's classification. A frame from port 0, 1 or 2 that is still in
-  the box at a mode commit can be parsed, decided and forwarded under a mix
-  of the two modes. The register notes tell software to let such frames
-  leave first, and the hardware does not enforce it.
-- ``top_latency`` prints 34 port cycles on this tree, against 32 before the
-  HSR modes, and the two cycles have not been traced. The budget is 96.
-- The editor's shortest-frame assertion takes the mode of its context, not
-  of the frame, so a host frame in the editor across a mode change could
-  trip it.
+- The quiet time of the held mode commit (512 core cycles) rests on the
+  stated latency of the enable crossing and the MAC receive path, not on a
+  measured bound.
 - In the coupling modes the box's PRP supervision frame on port 2 stops while
   both ring links are down, even with port 2 up.
 - The probe-slot run of the decision pipeline model leaves out coupling
