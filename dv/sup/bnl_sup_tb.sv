@@ -160,22 +160,41 @@ module bnl_sup_tb;
     return frame;
   endfunction
 
+  // With both ring links down a coupling round builds the PRP frame for port 2
+  // alone, and reads nothing from the table.
+  int round_cycles [$];
+  int port2_rounds;
+  int port2_reads;
+
   always @(posedge clk) begin
     if (!rst && dut.round_start) begin
       box_mode_e mode;
       logic [7:0] ring_tlv;
+      bit coupling;
+      bit ring_up;
       mode = cfg.cfg.box_mode;
       ring_tlv = (mode == MODE_PRP) ? 8'd20 : 8'd23;
-      check(link.up[0] || link.up[1], "round started with both ring-port links down");
+      coupling = mode == MODE_HSR_PRP_A || mode == MODE_HSR_PRP_B;
+      ring_up = link.up[0] || link.up[1];
+      check(ring_up || (coupling && link.up[2]), $sformatf(
+            "round started in mode %0d with links %b", mode, link.up));
       rounds++;
       rounds_by_mode[int'(mode)]++;
-      expected.push_back(build_frame(BoxMac, ring_tlv, 1'b0, MaskLans));
-      if (mode == MODE_HSR_PRP_A || mode == MODE_HSR_PRP_B) begin
-        expected.push_back(build_frame(BoxMac, 8'd20, 1'b0, MaskInterlink));
-      end
+      round_cycles.push_back(cycle);
+      if (ring_up) expected.push_back(build_frame(BoxMac, ring_tlv, 1'b0, MaskLans));
+      else port2_rounds++;
+      if (coupling) expected.push_back(build_frame(BoxMac, 8'd20, 1'b0, MaskInterlink));
       for (int i = 0; i < ProxyEntries; i++) begin
-        if (proxy_live(i)) expected.push_back(build_frame(proxy[i].mac, ring_tlv, 1'b1, MaskLans));
+        if (ring_up && proxy_live(i)) begin
+          expected.push_back(build_frame(proxy[i].mac, ring_tlv, 1'b1, MaskLans));
+        end
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst && table_op.req_valid && table_op.req_ready && !(link.up[0] || link.up[1])) begin
+      port2_reads++;
     end
   end
 
@@ -300,17 +319,23 @@ module bnl_sup_tb;
 
   int round_count;
   int live_proxies;
+  bit port2_only;  // the steps with both ring-port links down alone
+
+  localparam coarse_t Port2Interval = 16'd3;
 
   initial begin
     box_mode_e modes[$];
+    box_mode_e coupling_modes[2];
     int rounds_before;
     int frames_before;
 
+    coupling_modes = '{MODE_HSR_PRP_A, MODE_HSR_PRP_B};
     if (!$value$plusargs("tick_cycles=%d", tick_cycles)) tick_cycles = 128;
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 70;
     if (!$value$plusargs("out_ready=%d", out_ready_percent)) out_ready_percent = 80;
     if (!$value$plusargs("rounds=%d", round_count)) round_count = 4;
     if (!$value$plusargs("proxies=%d", live_proxies)) live_proxies = 5;
+    port2_only = $test$plusargs("port2_only");
 
     rst = 1'b1;
     cycle = 0;
@@ -342,43 +367,46 @@ module bnl_sup_tb;
     rst <= 1'b0;
     wait_cycles(10);
 
-    // Every mode in turn, once switched while idle and once in mid-round
-    $display("BNL_STEP %0d modes", cycle);
-    cfg.cfg.sup_enable <= 1'b1;
-    modes = '{
-        MODE_PRP,
-        MODE_HSR_SAN,
-        MODE_HSR_PRP_A,
-        MODE_HSR_PRP_B,
-        MODE_PRP,
-        MODE_HSR_PRP_B,
-        MODE_HSR_SAN,
-        MODE_HSR_PRP_A,
-        MODE_PRP
-    };
-    foreach (modes[m]) begin
-      set_mode(modes[m], m >= 5);
+    if (!port2_only) begin
+      // Every mode in turn, once switched while idle and once in mid-round
+      $display("BNL_STEP %0d modes", cycle);
+      cfg.cfg.sup_enable <= 1'b1;
+      modes = '{
+          MODE_PRP,
+          MODE_HSR_SAN,
+          MODE_HSR_PRP_A,
+          MODE_HSR_PRP_B,
+          MODE_PRP,
+          MODE_HSR_PRP_B,
+          MODE_HSR_SAN,
+          MODE_HSR_PRP_A,
+          MODE_PRP
+      };
+      foreach (modes[m]) begin
+        set_mode(modes[m], m >= 5);
+        wait_rounds(round_count);
+      end
+
+      // A smaller table, and an empty one
+      $display("BNL_STEP %0d table changes", cycle);
+      drain();
+      fill_table(1, 6, 1);
+      cfg.cfg.box_mode   <= MODE_HSR_PRP_A;
+      cfg.cfg.sup_enable <= 1'b1;
       wait_rounds(round_count);
+      drain();
+      fill_table(0, 0, 0);
+      cfg.cfg.sup_enable <= 1'b1;
+      wait_rounds(round_count);
+      drain();
+      fill_table(live_proxies, 3, 2);
+      cfg.cfg.sup_enable <= 1'b1;
     end
 
-    // A smaller table, and an empty one
-    $display("BNL_STEP %0d table changes", cycle);
-    drain();
-    fill_table(1, 6, 1);
-    cfg.cfg.box_mode   <= MODE_HSR_PRP_A;
-    cfg.cfg.sup_enable <= 1'b1;
-    wait_rounds(round_count);
-    drain();
-    fill_table(0, 0, 0);
-    cfg.cfg.sup_enable <= 1'b1;
-    wait_rounds(round_count);
-    drain();
-    fill_table(live_proxies, 3, 2);
-    cfg.cfg.sup_enable <= 1'b1;
-
-    // No round while both ring-port links are down, the interlink up or not
+    // No round in HSR-SAN mode while both ring-port links are down
     $display("BNL_STEP %0d ring links down", cycle);
-    cfg.cfg.box_mode <= MODE_HSR_PRP_B;
+    cfg.cfg.box_mode   <= MODE_HSR_SAN;
+    cfg.cfg.sup_enable <= 1'b1;
     wait_rounds(1);
     link.up <= 4'b1100;
     wait_cycles(1);
@@ -386,36 +414,84 @@ module bnl_sup_tb;
     rounds_before = rounds;
     frames_before = frames;
     wait_cycles(20 * tick_cycles);
-    check(rounds == rounds_before, "round started with both ring-port links down");
-    check(frames == frames_before, "frame sent with both ring-port links down");
+    check(rounds == rounds_before, "HSR-SAN round started with both ring-port links down");
+    check(frames == frames_before, "HSR-SAN frame sent with both ring-port links down");
     link.up <= 4'b1101;
     wait_rounds(round_count);
     link.up <= 4'b0010;
     wait_rounds(round_count);
     link.up <= 4'b1111;
 
-    // Silence timers of ring ports A and B in an HSR mode
-    $display("BNL_STEP %0d silence", cycle);
-    cfg.cfg.box_mode   <= MODE_HSR_SAN;
-    cfg.cfg.life_check <= 16'd3;
-    for (int t = 0; t < 12; t++) begin
-      activity.lan_good <= 2'b01;
+    // Coupling modes with both ring-port links down and port 2 up
+    foreach (coupling_modes[m]) begin
+      $display("BNL_STEP %0d %s, ring links down, port 2 up", cycle, coupling_modes[m].name());
+      drain();
+      link.up <= 4'b1100;
+      cfg.cfg.box_mode <= coupling_modes[m];
+      cfg.cfg.sup_interval <= Port2Interval;
+      cfg.cfg.sup_enable <= 1'b1;
+      wait_cycles(1);
+      round_cycles.delete();
+      rounds_before = port2_rounds;
+      frames_before = interlink_frames;
+      port2_reads   = 0;
+      wait_rounds(round_count + 1);
+      drain();
+      check(
+          port2_rounds - rounds_before == round_count + 1, $sformatf(
+          "%0d of %0d rounds built for port 2 alone", port2_rounds - rounds_before, round_count + 1
+          ));
+      check(interlink_frames - frames_before == round_count + 1, $sformatf(
+            "%0d port 2 frames in %0d rounds", interlink_frames - frames_before, round_count + 1));
+      check(port2_reads == 0, $sformatf("%0d proxy reads with the ring down", port2_reads));
+      for (int r = 1; r < round_cycles.size(); r++) begin
+        check(round_cycles[r] - round_cycles[r-1] == int'(Port2Interval) * tick_cycles, $sformatf(
+              "rounds %0d cycles apart, %0d expected",
+              round_cycles[r] - round_cycles[r-1],
+              int'(Port2Interval) * tick_cycles
+              ));
+      end
+
+      // and none once port 2 is down as well
+      link.up <= 4'b1000;
+      cfg.cfg.sup_enable <= 1'b1;
+      wait_cycles(1);
+      rounds_before = rounds;
+      frames_before = frames;
+      wait_cycles(4 * int'(Port2Interval) * tick_cycles);
+      check(rounds == rounds_before, "round started with ring-port and port 2 links down");
+      check(frames == frames_before, "frame sent with ring-port and port 2 links down");
+      drain();
+      link.up <= 4'b1111;
+      cfg.cfg.sup_interval <= 16'd2;
+      cfg.cfg.sup_enable <= 1'b1;
+      wait_rounds(1);
+    end
+
+    if (!port2_only) begin
+      // Silence timers of ring ports A and B in an HSR mode
+      $display("BNL_STEP %0d silence", cycle);
+      cfg.cfg.box_mode   <= MODE_HSR_SAN;
+      cfg.cfg.life_check <= 16'd3;
+      for (int t = 0; t < 12; t++) begin
+        activity.lan_good <= 2'b01;
+        wait_cycles(1);
+        activity.lan_good <= 2'b00;
+        wait_cycles(tick_cycles - 1);
+      end
+      check(status.lan_silent == 2'b10, $sformatf(
+            "silent %b after port B went quiet", status.lan_silent));
+      activity.lan_good <= 2'b10;
       wait_cycles(1);
       activity.lan_good <= 2'b00;
-      wait_cycles(tick_cycles - 1);
+      wait_cycles(4);
+      check(status.lan_silent == 2'b00, "port B still silent after a good frame");
+      check(silent_count[0] == 0 && silent_irqs[0] == 0, "port A reported silent");
+      check(silent_count[1] == 1 && silent_irqs[1] == 1, $sformatf(
+            "port B silent %0d times, %0d interrupts", silent_count[1], silent_irqs[1]));
+      check(restored_irqs[1] == 1 && restored_irqs[0] == 0, "restored interrupts");
+      cfg.cfg.life_check <= '0;
     end
-    check(status.lan_silent == 2'b10, $sformatf(
-          "silent %b after port B went quiet", status.lan_silent));
-    activity.lan_good <= 2'b10;
-    wait_cycles(1);
-    activity.lan_good <= 2'b00;
-    wait_cycles(4);
-    check(status.lan_silent == 2'b00, "port B still silent after a good frame");
-    check(silent_count[0] == 0 && silent_irqs[0] == 0, "port A reported silent");
-    check(silent_count[1] == 1 && silent_irqs[1] == 1, $sformatf(
-          "port B silent %0d times, %0d interrupts", silent_count[1], silent_irqs[1]));
-    check(restored_irqs[1] == 1 && restored_irqs[0] == 0, "restored interrupts");
-    cfg.cfg.life_check <= '0;
 
     // Totals
     drain();
@@ -423,6 +499,7 @@ module bnl_sup_tb;
     check(sup_tx_count == frames, $sformatf(
           "MIB_SUP_TX counted %0d of %0d frames", sup_tx_count, frames));
     for (int m = 0; m < 4; m++) begin
+      if (port2_only && m != int'(MODE_HSR_PRP_A) && m != int'(MODE_HSR_PRP_B)) continue;
       check(rounds_by_mode[m] >= round_count, $sformatf(
             "%0d rounds in mode %0d", rounds_by_mode[m], m));
     end

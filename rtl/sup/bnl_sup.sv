@@ -43,9 +43,13 @@ module bnl_sup
   logic    round_busy;
   logic    round_start;
   logic    any_lan_up;
+  logic    port2_up;
 
+  // In the coupling modes port 2 is a PRP LAN, and its nodes still want the
+  // box's PRP frame while the ring is cut off on both sides.
   assign any_lan_up  = link.up[PORT_LAN_A] || link.up[PORT_LAN_B];
-  assign round_start = round_due && !round_busy && any_lan_up;
+  assign port2_up    = mode_is_coupling(cfg.cfg.box_mode) && link.up[PORT_INTERLINK];
+  assign round_start = round_due && !round_busy && (any_lan_up || port2_up);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -79,6 +83,7 @@ module bnl_sup
       .rst         (rst),
       .round_start (round_start),
       .round_busy  (round_busy),
+      .ring_up     (any_lan_up),
       .box_mode    (cfg.cfg.box_mode),
       .box_mac     (cfg.cfg.box_mac),
       .dst_last    (cfg.cfg.sup_dst_last),

@@ -107,11 +107,14 @@ module bnl_sup_checker
   logic       [     7:0] tlv1_type;
   logic       [     7:0] expected_tlv1_type;
   logic       [SeqW-1:0] word_seq;
+  logic                  ring_up;
+  logic                  port2_round;  // started with both ring links down
 
   assign word_taken = out_valid && out_ready;
   assign round_end  = round_busy_q && !round_busy;
   assign tlv1_type  = out_word.data[23:16];
   assign word_seq   = {out_word.data[7:0], out_word.data[15:8]};
+  assign ring_up    = link_up[PORT_LAN_A] || link_up[PORT_LAN_B];
 
   always_comb begin
     mask_allowed = out_word.dest_mask == MaskLans;
@@ -128,6 +131,7 @@ module bnl_sup_checker
     if (rst) begin
       round_mode <= MODE_PRP;
       round_busy_q <= 1'b0;
+      port2_round <= 1'b0;
       frame_mask <= MaskLans;
       interlink_frames <= '0;
       seq_seen <= 1'b0;
@@ -137,6 +141,7 @@ module bnl_sup_checker
 
       if (round_start) begin
         round_mode <= box_mode;
+        port2_round <= !ring_up;
         interlink_frames <= '0;
       end else if (word_taken && out_word.first && out_word.dest_mask == MaskInterlink) begin
         interlink_frames <= interlink_frames + 2'd1;
@@ -163,9 +168,18 @@ module bnl_sup_checker
   assert property (@(posedge clk) disable iff (rst || !checks_on)
       out_valid && word_count == 3'd2 && seq_seen |-> word_seq == last_seq + SeqW'(1));
 
-  a_round_needs_ring_link :
+  a_round_needs_link :
   assert property (@(posedge clk) disable iff (rst || !checks_on)
-      round_start |-> link_up[PORT_LAN_A] || link_up[PORT_LAN_B]);
+      round_start |-> ring_up || (mode_is_coupling(
+      box_mode
+  ) && link_up[PORT_INTERLINK]));
+
+  a_port2_round_interlink_only :
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
+      out_valid && out_word.first && port2_round |-> out_word.dest_mask == MaskInterlink);
+
+  a_port2_round_no_reads :
+  assert property (@(posedge clk) disable iff (rst || !checks_on) port2_round |-> !req_valid);
 
   a_interlink_at_most_once :
   assert property (@(posedge clk) disable iff (rst || !checks_on) interlink_frames <= 2'd1);

@@ -8,6 +8,7 @@ module bnl_sup_tx
     // ROUND CONTROL
     input  logic round_start,
     output logic round_busy,
+    input  logic ring_up,
 
     // SETTINGS
     input box_mode_e            box_mode,
@@ -80,7 +81,7 @@ module bnl_sup_tx
       walking <= 1'b0;
       walk_index <= '0;
     end else if (round_start) begin
-      walking <= 1'b1;
+      walking <= ring_up;
       walk_index <= '0;
     end else if (issue) begin
       walk_index <= walk_index + WalkW'(1);
@@ -136,6 +137,8 @@ module bnl_sup_tx
   // Order within a round: the box's frame, the box's PRP frame for the interlink
   // (coupling modes), then the live proxy entries. The mode is taken at the start
   // of the round, so a commit in mid-round cannot mix frame kinds within it.
+  // A round that starts with both ring links down builds the interlink frame
+  // alone, because the ring frames would only be refused at admission.
   box_mode_e                  round_mode;
   logic                       box_pending;
   logic                       interlink_pending;
@@ -167,7 +170,7 @@ module bnl_sup_tx
     end else begin
       if (round_start) begin
         round_mode <= box_mode;
-        box_pending <= 1'b1;
+        box_pending <= ring_up;
         interlink_pending <= mode_is_coupling(box_mode);
       end else if (frame_start && box_pending) begin
         box_pending <= 1'b0;
