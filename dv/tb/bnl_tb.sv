@@ -1826,6 +1826,7 @@ module bnl_tb;
       "top_hsr_ptp": test_hsr_ptp();
       "top_hsr_errors": test_hsr_errors();
       "top_hsr_supervision": test_hsr_supervision();
+      "top_coupling_sup_ring_down": test_coupling_sup_ring_down();
       "top_hsr_reset_core": test_hsr_reset_core(MODE_HSR_SAN);
       "top_coupling_reset_core": test_hsr_reset_core(MODE_HSR_PRP_A);
       "top_coupling": test_coupling();

@@ -1399,4 +1399,213 @@ task automatic test_hsr_supervision();
                  });
 endtask
 
+// PRP SUPERVISION ON PORT 2 WITH BOTH RING LINKS DOWN
+// Frames leaving port 2 are taken from its pins while a test taps them, with
+// the time of their start character.
+bit port2_tapping = 0;
+bit port2_tap_busy = 0;
+int port2_tap_skip = 0;
+byte_q_t port2_tap_data;
+realtime port2_tap_start;
+byte_q_t port2_sup_frames[$];
+realtime port2_sup_starts[$];
+
+always @(posedge interlink_clk) begin
+  for (int lane = 0; lane < 8; lane++) begin
+    logic [7:0] value;
+    value = interlink_txd[8*lane+:8];
+    if (!port2_tapping) begin
+      port2_tap_busy = 0;
+    end else if (!port2_tap_busy) begin
+      if (interlink_txc[lane] && value == 8'hFB && (lane == 0 || lane == 4)) begin
+        port2_tap_busy  = 1;
+        port2_tap_skip  = 7;
+        port2_tap_data  = {};
+        port2_tap_start = $realtime;
+      end
+    end else if (port2_tap_skip > 0) begin
+      port2_tap_skip--;
+    end else if (!interlink_txc[lane]) begin
+      port2_tap_data.push_back(value);
+    end else begin
+      port2_tap_busy = 0;
+      if (value == 8'hFD && fcs_good(port2_tap_data)) begin
+        byte_q_t stored;
+        stored = strip_fcs(port2_tap_data);
+        if (is_supervision(stored)) begin
+          port2_sup_frames.push_back(stored);
+          port2_sup_starts.push_back(port2_tap_start);
+        end
+      end
+    end
+  end
+end
+
+task automatic test_coupling_sup_ring_down();
+  localparam int Interval = 2;  // SUP_INTERVAL, in ticks of 65.536 us
+  localparam int Rounds = 8;
+  localparam realtime Period = 65_536.0 * Interval;
+  localparam realtime Jitter = 500.0;
+  longint unsigned sup_tx[2];
+  longint unsigned refused[2][2][NumClasses];
+  longint ring_seen[2][2];
+  logic [31:0] value;
+  int tries;
+  int count;
+
+  hsr_mode(MODE_HSR_PRP_A, 2, 3, 1);
+  reg_write(RegSupControl, 32'h0000_4201);
+  reg_write(RegSupInterval, 32'(Interval));
+  commit();
+  for (int i = 0; i < 4; i++) begin
+    void'(ring.prp_send(new_frame(ring.prp_mac(0), 100, 0, 3'd0, Broadcast)));
+    #(5000.0);
+  end
+  drain();
+
+  step("both ring links down, port 2 up");
+  lan_a_in.link_fault = 1;
+  lan_b_in.link_fault = 1;
+  tries = 0;
+  do begin
+    port_cycles(20);
+    reg_read(RegLanStatus, value);
+    tries++;
+  end while (value[9:8] != 2'b00 && tries < 200);
+  if (value[10:8] != 3'b100) begin
+    tb_fail($sformatf("LAN status %h with both ring links faulted", value));
+  end
+  #(Period);
+  drain();
+
+  ring_seen[0] = '{lan_a_out.frames_seen, lan_b_out.frames_seen};
+  read_box(MIB_SUP_TX, sup_tx[0]);
+  for (int p = 0; p < 2; p++) begin
+    for (int c = 0; c < NumClasses; c++) begin
+      read_mib(port_counter(p, int'(MIB_ADMIT_DROP_CLASS0) + c), refused[0][p][c]);
+    end
+  end
+  port2_sup_frames.delete();
+  port2_sup_starts.delete();
+  port2_tapping = 1;
+  #(Period * Rounds);
+  port2_tapping = 0;
+  drain();
+  read_box(MIB_SUP_TX, sup_tx[1]);
+  for (int p = 0; p < 2; p++) begin
+    for (int c = 0; c < NumClasses; c++) begin
+      read_mib(port_counter(p, int'(MIB_ADMIT_DROP_CLASS0) + c), refused[1][p][c]);
+    end
+  end
+  ring_seen[1] = '{lan_a_out.frames_seen, lan_b_out.frames_seen};
+
+  // one PRP frame of the box per interval, numbered on from the last
+  count = port2_sup_frames.size();
+  $display("BNL_INFO %0d supervision frames on port 2 in %0d intervals, MIB_SUP_TX rose by %0d",
+           count, Rounds, sup_tx[1] - sup_tx[0]);
+  if (count < Rounds - 1 || count > Rounds + 1) begin
+    tb_fail($sformatf("%0d supervision frames on port 2 in %0d intervals", count, Rounds));
+  end
+  foreach (port2_sup_frames[i]) begin
+    byte_q_t stored;
+    byte_q_t body;
+    byte_q_t previous;
+    stored = port2_sup_frames[i];
+    if (i > 0) previous = port2_sup_frames[i-1];
+    if (!trailer_valid(stored) || trailer_lan(stored) != 4'hA) begin
+      tb_fail($sformatf(
+              "port 2 supervision frame %0d without a trailer of LAN A: %s", i, hex(stored)));
+      continue;
+    end
+    body = drop_tail(stored, Trailer);
+    if (body.size() != 60 || get_mac(
+            body, 0
+        ) != {SupPrefix, 8'h42} || get_mac(
+            body, 6
+        ) != BoxMac || get16(
+            body, 12
+        ) != Suffix || get16(
+            body, 14
+        ) != 16'h0001 || body[18] != 8'd20 || body[19] != 8'd6 || get_mac(
+            body, 20
+        ) != BoxMac || body[26] != 8'd0 || body[27] != 8'd0) begin
+      tb_fail($sformatf("port 2 supervision frame %0d malformed: %s", i, hex(stored)));
+    end
+    if (i == 0) continue;
+    if (trailer_seq(stored) != trailer_seq(previous) + 16'd1) begin
+      tb_fail($sformatf(
+              "port 2 supervision frame %0d: trailer number %0d after %0d",
+              i,
+              trailer_seq(
+                  stored
+              ),
+              trailer_seq(
+                  previous
+              )
+              ));
+    end
+    if (get16(body, 16) != get16(previous, 16) + 16'd1) begin
+      tb_fail($sformatf(
+              "port 2 supervision frame %0d: SupSequenceNumber %0d after %0d",
+              i,
+              get16(
+                  body, 16
+              ),
+              get16(
+                  previous, 16
+              )
+              ));
+    end
+    if (port2_sup_starts[i] - port2_sup_starts[i-1] < Period - Jitter
+        || port2_sup_starts[i] - port2_sup_starts[i-1] > Period + Jitter) begin
+      tb_fail($sformatf(
+              "port 2 supervision frames %0d and %0d %0.1f ns apart, %0.1f wanted",
+              i - 1,
+              i,
+              port2_sup_starts[i] - port2_sup_starts[i-1],
+              Period
+              ));
+    end
+  end
+
+  // nothing built for the ring, so nothing sent or refused there
+  if (sup_tx[1] - sup_tx[0] < longint'(count) || sup_tx[1] - sup_tx[0] > longint'(count) + 1) begin
+    tb_fail($sformatf(
+            "MIB_SUP_TX rose by %0d for %0d frames on port 2", sup_tx[1] - sup_tx[0], count));
+  end
+  for (int p = 0; p < 2; p++) begin
+    if (ring_seen[1][p] != ring_seen[0][p]) begin
+      tb_fail(
+          $sformatf(
+          "%0d frames left ring port %0d with its link down", ring_seen[1][p] - ring_seen[0][p], p
+          ));
+    end
+    for (int c = 0; c < NumClasses; c++) begin
+      if (refused[1][p][c] != refused[0][p][c]) begin
+        tb_fail($sformatf(
+                "ring port %0d refused %0d frames of class %0d with its link down",
+                p,
+                refused[1][p][c] - refused[0][p][c],
+                c
+                ));
+      end
+    end
+  end
+  hsr_pcap_check({
+                 "--lan A --net-id 2 --own-src 02:00:00:00:00:01 --prp-src 02:00:00:00:50 ",
+                 $sformatf(
+                     "--min-port2-supervision %0d --port2-sup-src 02:00:00:00:00:01", Rounds - 1
+                 )
+                 });
+
+  step("ring links back");
+  lan_a_in.link_fault = 0;
+  lan_b_in.link_fault = 0;
+  wait_usable(4'hF);
+  reg_write(RegSupControl, 32'h1);
+  reg_write(RegSupInterval, 32'd30518);
+  commit();
+  drain();
+endtask
+
 /* verilator lint_on UNUSEDSIGNAL */
