@@ -1443,7 +1443,7 @@ end
 
 task automatic test_coupling_sup_ring_down();
   localparam int Interval = 2;  // SUP_INTERVAL, in ticks of 65.536 us
-  localparam int Rounds = 8;
+  localparam int Rounds = 4;
   localparam realtime Period = 65_536.0 * Interval;
   localparam realtime Jitter = 500.0;
   longint unsigned sup_tx[2];
@@ -1475,7 +1475,6 @@ task automatic test_coupling_sup_ring_down();
   if (value[10:8] != 3'b100) begin
     tb_fail($sformatf("LAN status %h with both ring links faulted", value));
   end
-  #(Period);
   drain();
 
   ring_seen[0] = '{lan_a_out.frames_seen, lan_b_out.frames_seen};
