@@ -1303,7 +1303,8 @@ The supervision rounds and silence timers also follow these rules:
 - A ``SUP_INTERVAL`` of 0 or 1 starts a round at every tick.
 - A round that falls due while the previous one is still sending waits for
   it to finish.
-- No round starts while the links of both LANs are down.
+- No round starts while the links of both LANs are down. The coupling modes
+  are the exception given under `Supervision on the ring`_.
 - Supervision frames share the host's ingress channel, taking turns with host
   frames frame by frame, so a host frame that is never ended also holds back
   the supervision frames.
@@ -1842,9 +1843,18 @@ port 2.
 A tagged supervision frame from a ring port is learned from both copies. A
 TLV1 of type 20, 21 or 23 marks the node with the TLV1 MAC a DAN and
 refreshes its last-seen time on the receiving ring port. The silence timers
-of LAN A and LAN B watch ring ports A and B, and no round starts while the
-links of both ring ports are down. Port 2 has no silence timer in any mode,
-and the supervision engine learns nothing from the frames of port 2.
+of LAN A and LAN B watch ring ports A and B. Port 2 has no silence timer in
+any mode, and the supervision engine learns nothing from the frames of port 2.
+
+In HSR-SAN mode no round starts while the links of both ring ports are down.
+In the coupling modes a round also starts while port 2 alone has its link
+up, because the PRP nodes on port 2 must keep seeing the box's PRP
+supervision frame whatever the ring does. Such a round builds that frame
+alone and reads no proxy entry. Nothing is built for the ring ports, so
+neither their admission drop counters nor ``MIB_SUP_TX`` count frames for
+them, and ``SupSequenceNumber`` advances by one per round. The frame takes
+the next number of the box counter for its trailer, as in any round. A ring
+link that comes up during the round gets its frames from the next round on.
 
 PTP on the ring
 ~~~~~~~~~~~~~~~
