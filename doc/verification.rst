@@ -264,7 +264,12 @@ Test                                    Covers        Checks
 ``editor_MODE_port_rate``               H             The same with ready at the port rate, no ready cycle without a word.
 ``sup_modes``                           R5, H         Frames of every box mode against those built from the mode and
                                                       proxy table at each round start, mode switches in mid-round, no
-                                                      round while both ring links are down, a silent ring port.
+                                                      HSR-SAN round while both ring links are down, a silent ring port.
+                                                      In each coupling mode with both ring links down and port 2 up,
+                                                      the PRP frame alone at the programmed interval, and no round once
+                                                      port 2 is down too.
+``sup_port2_ring_down``                 R5, H         The ring-down steps of ``sup_modes`` alone, output ready in 50% of
+                                                      cycles.
 ``sup_modes_stalls``                    R5, H         The same with the proxy table ready in 25% of cycles, the output in
                                                       20%, and 12 proxy entries.
 ``sup_modes_full_speed``                R5, H         The same with ready every cycle and a tick every 16 cycles.
@@ -436,6 +441,11 @@ Test                                    Covers        Checks
                                                       nodes and the host, the captures checked per mode. Each of 40 ring
                                                       unicasts to PRP nodes reaches port 2 once, and the partner's ring
                                                       copies count no through unicast.
+``top_coupling_sup_ring_down``          H, R5         HSR-PRP-A with both ring links faulted. The box's PRP supervision
+                                                      frames leave port 2 every ``SUP_INTERVAL`` with trailer LAN A and
+                                                      consecutive trailer and supervision sequence numbers, nothing
+                                                      leaves the ring ports, no admission drop there, ``MIB_SUP_TX``,
+                                                      the model and tshark agree.
 ``top_hsr_latency``                     H, T3         16 unloaded 64-byte frames from ring port A to ring port B, last
                                                       word in to first word out, against 96 port cycles.
 ``top_hsr_ptp``                         H, T4         24 Sync frames from ring nodes under load, each passed-on copy's
@@ -1332,8 +1342,6 @@ The HSR modes add these items.
 - The quiet time of the held mode commit (512 core cycles) rests on the
   stated latency of the enable crossing and the MAC receive path, not on a
   measured bound.
-- In the coupling modes the box's PRP supervision frame on port 2 stops while
-  both ring links are down, even with port 2 up.
 - The probe-slot run of the decision pipeline model leaves out coupling
   frames, table requests, proxy scrubs, the host and supervision frames, and
   has one SAN record of one node.
