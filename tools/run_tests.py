@@ -241,6 +241,8 @@ def main():
                         help="simulator threads per test; one, as the jobs fill the cores")
     parser.add_argument("--cache", default="",
                         help="simulator cache folder, default BUILD/cache")
+    parser.add_argument("--seed", default="",
+                        help="run every selected test on this seed instead of its list line's")
     parser.add_argument("select", nargs="*")
     arguments = parser.parse_args()
 
@@ -251,6 +253,11 @@ def main():
     known = read_known_failures()
     if not tests:
         sys.exit("no tests selected")
+    if arguments.seed:
+        if not arguments.seed.isdigit():
+            sys.exit(f"--seed {arguments.seed}: expected a decimal number")
+        for test in tests:
+            test["seed"] = arguments.seed
     if arguments.stop_on_fail:
         position = {name: number for number, name in enumerate(arguments.select)}
         tests.sort(key=lambda test: position.get(test["name"], len(position)))
