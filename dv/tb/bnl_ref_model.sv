@@ -102,6 +102,7 @@ package bnl_ref_model;
     bit lossy[4] = '{0, 0, 0, 0};  // missing frames tolerated on a port
     bit bad_frames_ok[4] = '{0, 0, 0, 0};  // aborted frames tolerated on a port
     bit tolerant_port[4] = '{0, 0, 0, 0};  // frames given now may be lost on a port
+    bit host_refuses = 0;  // every host class at threshold 0, so the host admits nothing
     bit verbose = 0;
 
     // HSR MODES
@@ -198,6 +199,7 @@ package bnl_ref_model;
 
     function void expect_frame(int port, logic [63:0] digest_value, bit tolerant,
                                logic [3:0] sources = 4'b0000, bit trailer = 0);
+      if (port == PortHost && host_refuses) return;
       if (!expected[port].exists(digest_value)) begin
         expected[port][digest_value] = '{0, 0, 0, 4'b0000, 0};
       end
@@ -1257,6 +1259,7 @@ package bnl_ref_model;
       if (!ring_known.exists(get_mac(stored, 6))) ring_known[get_mac(stored, 6)] = $realtime;
       // the entry is inserted only when the host takes the frame
       host_takes = is_supervision(body) ? host_supervision : host_wanted(body);
+      if (host_refuses) host_takes = 0;
       hit = ring_lookup(PortInterlink, get_mac(stored, 6), seq, open, close, host_takes);
       // A port 2 frame that hits is not counted. Close to its ring copy the
       // box may have taken the ring copy second, which counts.

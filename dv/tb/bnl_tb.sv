@@ -1835,6 +1835,19 @@ module bnl_tb;
     end_group();
   end
 
+  // HSR LOAD AND HOST REFUSAL
+  initial begin
+    test_groups++;
+    start_group();
+    case (test_name)
+      "top_hsr_port_load": test_hsr_port_load(MODE_HSR_SAN);
+      "top_coupling_port_load": test_hsr_port_load(MODE_HSR_PRP_A);
+      "top_coupling_host_refusal": test_coupling_host_refusal();
+      default: groups_passed++;
+    endcase
+    end_group();
+  end
+
 endmodule
 /* verilator lint_on BLKSEQ */
 /* verilator lint_on PROCASSINIT */

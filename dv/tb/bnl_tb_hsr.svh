@@ -1324,4 +1324,231 @@ task automatic test_hsr_supervision();
                  });
 endtask
 
+
+// RING PORTS AND PORT 2 AT LINE RATE
+// Ring nodes send shortest frames to the SANs behind port 2, and port 2
+// sends shortest frames to the ring nodes, all three receive ports back to
+// back at once. A ring frame to a proxied SAN is not passed on, so the ring
+// transmit ports carry the port 2 frames alone. A SAN frame on the ring is 6
+// bytes longer than on port 2, which builds a short backlog in HSR-SAN mode
+// that the ring ports' thresholds absorb. No frame may be lost to an ingress
+// FIFO or refused, so the model accounts for every frame.
+task automatic test_hsr_port_load(box_mode_e mode);
+  int frames;
+  longint unsigned overflow_before[3];
+  longint unsigned overflow[3];
+  longint unsigned refused_before[4];
+  longint unsigned refused[4];
+  longint sent_before[3];
+  realtime started;
+  realtime ended[3];
+  int ring_bytes;
+  int port2_bytes;
+  frames = 1500;
+  void'($value$plusargs("frames=%d", frames));
+  if (mode == MODE_HSR_SAN) hsr_mode(mode, 1, 3);
+  else hsr_mode(mode, 1, 3, 1);
+  hsr_learn_sans(3);
+  for (int p = 0; p < 3; p++) read_port_mib(p, MIB_RX_OVERFLOW, overflow_before[p]);
+  for (int p = 0; p < 4; p++) read_admit_drops(p, refused_before[p]);
+
+  // tagged 64-byte frames on the ring, 64-byte frames on port 2
+  ring_bytes  = 64 + 6;
+  port2_bytes = 64;
+  step($sformatf("%s: %0d shortest frames on each ring port and port 2", mode.name(), frames));
+  lan_a_in.paused = 1;
+  lan_b_in.paused = 1;
+  interlink_in.paused = 1;
+  for (int i = 0; i < frames; i++) begin
+    int node;
+    node = i % ring.nodes;
+    void'(ring.node_send(node, hsr_node_frame(node, 64, 0, san_mac(i % 3))));
+    if (mode == MODE_HSR_SAN) begin
+      push_port(2, new_item(frame_builder::on_wire(san_frame(i % 3, 60, ring.node_mac(node)))));
+    end else begin
+      void'(ring.prp_send(new_frame(ring.prp_mac(0), 60 - Trailer, 0, 3'd0, ring.node_mac(node)), 1,
+                          0));
+    end
+  end
+
+  // every ring copy reaches its driver after the ring delay
+  #(3000.0);
+  for (int p = 0; p < 3; p++) begin
+    sent_before[p] = p == 0 ? lan_a_in.frames_sent : p == 1 ? lan_b_in.frames_sent :
+        interlink_in.frames_sent;
+  end
+  started = $realtime;
+  lan_a_in.paused = 0;
+  lan_b_in.paused = 0;
+  interlink_in.paused = 0;
+  fork
+    begin
+      while (!lan_a_in.idle()) @(posedge lan_a_clk);
+      ended[0] = $realtime;
+    end
+    begin
+      while (!lan_b_in.idle()) @(posedge lan_b_clk);
+      ended[1] = $realtime;
+    end
+    begin
+      while (!interlink_in.idle()) @(posedge interlink_clk);
+      ended[2] = $realtime;
+    end
+  join
+  drain();
+
+  step("overflow, refusals and receive rates");
+  begin
+    longint sent[3];
+    real load[3];
+    sent[0] = lan_a_in.frames_sent - sent_before[0];
+    sent[1] = lan_b_in.frames_sent - sent_before[1];
+    sent[2] = interlink_in.frames_sent - sent_before[2];
+    for (int p = 0; p < 3; p++) begin
+      load[p] = real'(sent[p]) * real'((p < 2 ? ring_bytes : port2_bytes) + WireOverhead) *
+          ByteTime / (ended[p] - started);
+      if (sent[p] < longint'(frames)) begin
+        tb_fail($sformatf("port %0d sent %0d frames into the box, %0d expected", p, sent[p], frames
+                ));
+      end
+    end
+    $display("BNL_MEASURE hsr_port_load_%s_receive_load=%0.3f,%0.3f,%0.3f", mode.name(), load[0],
+             load[1], load[2]);
+    if (load[0] < 0.95 || load[1] < 0.95 || load[2] < 0.95) begin
+      tb_fail($sformatf(
+              "receive load %0.3f, %0.3f, %0.3f of line rate, not back to back",
+              load[0],
+              load[1],
+              load[2]
+              ));
+    end
+  end
+  for (int p = 0; p < 3; p++) read_port_mib(p, MIB_RX_OVERFLOW, overflow[p]);
+  for (int p = 0; p < 4; p++) read_admit_drops(p, refused[p]);
+  $display("BNL_MEASURE hsr_port_load_%s_rx_overflow=%0d,%0d,%0d", mode.name(),
+           overflow[0] - overflow_before[0], overflow[1] - overflow_before[1],
+           overflow[2] - overflow_before[2]);
+  for (int p = 0; p < 3; p++) begin
+    if (overflow[p] != overflow_before[p]) begin
+      tb_fail($sformatf(
+              "port %0d lost %0d frames to ingress overflow", p, overflow[p] - overflow_before[p]));
+    end
+  end
+  for (int p = 0; p < 4; p++) begin
+    if (refused[p] != refused_before[p]) begin
+      tb_fail($sformatf("port %0d refused %0d frames", p, refused[p] - refused_before[p]));
+    end
+  end
+endtask
+
+// HOST REFUSES THE PORT 2 COPY OF A PRP FRAME
+// With every host class at threshold 0 the host refuses the port 2 copies
+// of PRP broadcasts, so no drop entry is inserted and the partner's ring
+// copy of each, sent once the thresholds are back, must reach the host.
+// Then the host holds its stream instead: the port 2 copy is admitted and
+// queued, so the ring copy meets its entry and the host takes the port 2
+// copy alone once it reads again.
+task automatic test_coupling_host_refusal();
+  logic [31:0] thresholds[NumClasses];
+  byte_q_t frames[$];
+  logic [15:0] seqs[$];
+  logic [63:0] keys[$];
+  longint unsigned refused_before;
+  longint unsigned refused;
+  int taken_before;
+  int count;
+  count = 12;
+  void'($value$plusargs("frames=%d", count));
+  hsr_mode(MODE_HSR_PRP_A, 1, 3, 1);
+
+  step("host thresholds at 0");
+  for (int c = 0; c < NumClasses; c++) begin
+    reg_read(RegThresholdBase + 16'(32 * PortHost + 4 * c), thresholds[c]);
+    reg_write(RegThresholdBase + 16'(32 * PortHost + 4 * c), 32'd0);
+  end
+  commit();
+  port_cycles(20);
+  model.host_refuses = 1;
+  read_admit_drops(PortHost, refused_before);
+
+  step("port 2 copies of PRP broadcasts, refused by the host");
+  for (int i = 0; i < count; i++) begin
+    byte_q_t stored;
+    stored = new_frame(ring.prp_mac(i % 2), random_length(60, 600), i % 3, 3'd0, Broadcast);
+    frames.push_back(stored);
+    keys.push_back(model.key(pad60(stored)));
+    seqs.push_back(ring.prp_send(stored, 1, 0));
+    #(400.0);
+  end
+  drain();
+  read_admit_drops(PortHost, refused);
+  if (refused - refused_before != longint'(count)) begin
+    tb_fail($sformatf(
+            "the host refused %0d port 2 copies, %0d expected", refused - refused_before, count));
+  end
+
+  step("thresholds back, then the partner's ring copies");
+  for (int c = 0; c < NumClasses; c++) begin
+    reg_write(RegThresholdBase + 16'(32 * PortHost + 4 * c), thresholds[c]);
+  end
+  commit();
+  port_cycles(20);
+  model.host_refuses = 0;
+  foreach (frames[i]) begin
+    byte_q_t partner_copy;
+    partner_copy = add_hsr_tag(frames[i], {ring.net_id, ring.partner_lan}, seqs[i]);
+    ring.node_send_raw(ring.partner_at, partner_copy, TowardA);
+    ring.node_send_raw(ring.partner_at, partner_copy, TowardB);
+    #(400.0);
+  end
+  drain();
+  foreach (keys[i]) begin
+    if (!model.expected[PortHost].exists(keys[i])) begin
+      tb_fail($sformatf("PRP broadcast %0d: the model expects no ring copy at the host", i));
+    end else if (model.expected[PortHost][keys[i]].got != 1) begin
+      tb_fail($sformatf(
+              "PRP broadcast %0d reached the host %0d times, once expected",
+              i,
+              model.expected[PortHost][keys[i]].got
+              ));
+    end
+  end
+
+  step("host holds its stream while both copies arrive");
+  frames.delete();
+  keys.delete();
+  host_out.ready_percent = 0;
+  read_admit_drops(PortHost, refused_before);
+  taken_before = model.frames_out[PortHost] + host_out.packets.size();
+  for (int i = 0; i < count; i++) begin
+    byte_q_t stored;
+    logic [15:0] seq;
+    stored = new_frame(ring.prp_mac(i % 2), random_length(60, 600), i % 3, 3'd0, Broadcast);
+    keys.push_back(model.key(pad60(stored)));
+    seq = ring.prp_send(stored, 1, 0);
+    drain(1000.0);
+    ring.node_send_raw(ring.partner_at, add_hsr_tag(stored, {ring.net_id, ring.partner_lan}, seq),
+                       TowardA);
+    ring.node_send_raw(ring.partner_at, add_hsr_tag(stored, {ring.net_id, ring.partner_lan}, seq),
+                       TowardB);
+    #(400.0);
+  end
+  #(4000.0);
+  if (model.frames_out[PortHost] + host_out.packets.size() != taken_before) begin
+    tb_fail("the host took frames while it held its stream");
+  end
+  host_out.ready_percent = 70;
+  drain();
+  read_admit_drops(PortHost, refused);
+  if (refused != refused_before) begin
+    tb_fail($sformatf("the host refused %0d frames while it held", refused - refused_before));
+  end
+  foreach (keys[i]) begin
+    if (!model.expected[PortHost].exists(
+            keys[i]
+        ) || model.expected[PortHost][keys[i]].got != 1) begin
+      tb_fail($sformatf("PRP broadcast %0d held at the host did not reach it exactly once", i));
+    end
+  end
+endtask
 /* verilator lint_on UNUSEDSIGNAL */
