@@ -1326,13 +1326,17 @@ endtask
 
 
 // RING PORTS AND PORT 2 AT LINE RATE
-// Ring nodes send shortest frames to the SANs behind port 2, and port 2
-// sends shortest frames to the ring nodes, all three receive ports back to
-// back at once. A ring frame to a proxied SAN is not passed on, so the ring
-// transmit ports carry the port 2 frames alone. A SAN frame on the ring is 6
-// bytes longer than on port 2, which builds a short backlog in HSR-SAN mode
-// that the ring ports' thresholds absorb. No frame may be lost to an ingress
-// FIFO or refused, so the model accounts for every frame.
+// Ring nodes send short frames to the SANs behind port 2, and port 2 sends
+// 64-byte frames to the ring nodes, all three receive ports back to back at
+// once. A ring frame to a proxied SAN is not passed on, so the ring transmit
+// ports carry the port 2 frames alone. A SAN frame on the ring is 6 bytes
+// longer than on port 2, which builds a short backlog in HSR-SAN mode that
+// the ring ports' thresholds absorb. No frame may be lost to an ingress FIFO
+// or refused, so the model accounts for every frame.
+//
+// Ring frames are 64 bytes with the tag in HSR-SAN mode. In the coupling
+// modes they are 70, because port 2 pads a shorter frame to 60 bytes before
+// its trailer, so 64-byte ring frames at line rate would oversubscribe it.
 task automatic test_hsr_port_load(box_mode_e mode);
   int frames;
   longint unsigned overflow_before[3];
@@ -1345,15 +1349,15 @@ task automatic test_hsr_port_load(box_mode_e mode);
   int ring_bytes;
   int port2_bytes;
   frames = 1500;
+  ring_bytes = mode == MODE_HSR_SAN ? 64 : 70;
   void'($value$plusargs("frames=%d", frames));
+  void'($value$plusargs("ring_bytes=%d", ring_bytes));
   if (mode == MODE_HSR_SAN) hsr_mode(mode, 1, 3);
   else hsr_mode(mode, 1, 3, 1);
   hsr_learn_sans(3);
   for (int p = 0; p < 3; p++) read_port_mib(p, MIB_RX_OVERFLOW, overflow_before[p]);
   for (int p = 0; p < 4; p++) read_admit_drops(p, refused_before[p]);
 
-  // tagged 64-byte frames on the ring, 64-byte frames on port 2
-  ring_bytes  = 64 + 6;
   port2_bytes = 64;
   step($sformatf("%s: %0d shortest frames on each ring port and port 2", mode.name(), frames));
   lan_a_in.paused = 1;
@@ -1362,7 +1366,7 @@ task automatic test_hsr_port_load(box_mode_e mode);
   for (int i = 0; i < frames; i++) begin
     int node;
     node = i % ring.nodes;
-    void'(ring.node_send(node, hsr_node_frame(node, 64, 0, san_mac(i % 3))));
+    void'(ring.node_send(node, hsr_node_frame(node, ring_bytes - 6, 0, san_mac(i % 3))));
     if (mode == MODE_HSR_SAN) begin
       push_port(2, new_item(frame_builder::on_wire(san_frame(i % 3, 60, ring.node_mac(node)))));
     end else begin
