@@ -1326,17 +1326,18 @@ endtask
 
 
 // RING PORTS AND PORT 2 AT LINE RATE
-// Ring nodes send short frames to the SANs behind port 2, and port 2 sends
-// 64-byte frames to the ring nodes, all three receive ports back to back at
-// once. A ring frame to a proxied SAN is not passed on, so the ring transmit
-// ports carry the port 2 frames alone. A SAN frame on the ring is 6 bytes
-// longer than on port 2, which builds a short backlog in HSR-SAN mode that
-// the ring ports' thresholds absorb. No frame may be lost to an ingress FIFO
-// or refused, so the model accounts for every frame.
+// Ring nodes send 64-byte tagged frames to the SANs behind port 2, and port 2
+// sends 64-byte frames to the ring nodes, each a little faster than the line
+// rate, so that all three receive ports run back to back at once. A ring
+// frame to a proxied SAN is not passed on, so the ring transmit ports carry
+// the port 2 frames alone, and port 2 takes one copy of each ring frame. No
+// frame may be lost to an ingress FIFO or refused, so the model accounts for
+// every frame.
 //
-// Ring frames are 64 bytes with the tag in HSR-SAN mode. In the coupling
-// modes they are 70, because port 2 pads a shorter frame to 60 bytes before
-// its trailer, so 64-byte ring frames at line rate would oversubscribe it.
+// The frames are sent as the test runs and not queued beforehand. With all
+// frames queued, each ring port would first send the frames of the node next
+// to it, so port 2 would take two first copies per frame time for a third of
+// the run and the stimulus, not the box, would fill its queue.
 task automatic test_hsr_port_load(box_mode_e mode);
   int frames;
   longint unsigned overflow_before[3];
@@ -1344,59 +1345,57 @@ task automatic test_hsr_port_load(box_mode_e mode);
   longint unsigned refused_before[4];
   longint unsigned refused[4];
   longint sent_before[3];
-  realtime started;
-  realtime ended[3];
+  realtime first_in[3];
+  realtime last_in[3];
   int ring_bytes;
   int port2_bytes;
+  realtime pace;
   frames = 1500;
-  ring_bytes = mode == MODE_HSR_SAN ? 64 : 70;
+  ring_bytes = 64;
+  port2_bytes = 64;
   void'($value$plusargs("frames=%d", frames));
   void'($value$plusargs("ring_bytes=%d", ring_bytes));
+  pace = 0.98 * realtime'(port2_bytes + WireOverhead) * ByteTime;
   if (mode == MODE_HSR_SAN) hsr_mode(mode, 1, 3);
   else hsr_mode(mode, 1, 3, 1);
   hsr_learn_sans(3);
   for (int p = 0; p < 3; p++) read_port_mib(p, MIB_RX_OVERFLOW, overflow_before[p]);
   for (int p = 0; p < 4; p++) read_admit_drops(p, refused_before[p]);
 
-  port2_bytes = 64;
   step($sformatf("%s: %0d shortest frames on each ring port and port 2", mode.name(), frames));
-  lan_a_in.paused = 1;
-  lan_b_in.paused = 1;
-  interlink_in.paused = 1;
-  for (int i = 0; i < frames; i++) begin
-    int node;
-    node = i % ring.nodes;
-    void'(ring.node_send(node, hsr_node_frame(node, ring_bytes - 6, 0, san_mac(i % 3))));
-    if (mode == MODE_HSR_SAN) begin
-      push_port(2, new_item(frame_builder::on_wire(san_frame(i % 3, 60, ring.node_mac(node)))));
-    end else begin
-      void'(ring.prp_send(new_frame(ring.prp_mac(0), 60 - Trailer, 0, 3'd0, ring.node_mac(node)), 1,
-                          0));
-    end
-  end
-
-  // every ring copy reaches its driver after the ring delay
-  #(3000.0);
-  for (int p = 0; p < 3; p++) begin
-    sent_before[p] = p == 0 ? lan_a_in.frames_sent : p == 1 ? lan_b_in.frames_sent :
-        interlink_in.frames_sent;
-  end
-  started = $realtime;
-  lan_a_in.paused = 0;
-  lan_b_in.paused = 0;
-  interlink_in.paused = 0;
+  sent_before[0] = lan_a_in.frames_sent;
+  sent_before[1] = lan_b_in.frames_sent;
+  sent_before[2] = interlink_in.frames_sent;
   fork
-    begin
-      while (!lan_a_in.idle()) @(posedge lan_a_clk);
-      ended[0] = $realtime;
+    for (int i = 0; i < frames; i++) begin
+      int node;
+      node = i % ring.nodes;
+      void'(ring.node_send(node, hsr_node_frame(node, ring_bytes - 6, 0, san_mac(i % 3))));
+      if (mode == MODE_HSR_SAN) begin
+        push_port(2, new_item(frame_builder::on_wire(san_frame(i % 3, 60, ring.node_mac(node)))));
+      end else begin
+        void'(ring.prp_send(new_frame(ring.prp_mac(0), 60 - Trailer, 0, 3'd0, ring.node_mac(node)),
+                            1, 0));
+      end
+      #(pace);
     end
     begin
-      while (!lan_b_in.idle()) @(posedge lan_b_clk);
-      ended[1] = $realtime;
+      wait (lan_a_in.frames_sent > sent_before[0]);
+      first_in[0] = $realtime;
+      wait (lan_a_in.frames_sent >= sent_before[0] + longint'(frames));
+      last_in[0] = $realtime;
     end
     begin
-      while (!interlink_in.idle()) @(posedge interlink_clk);
-      ended[2] = $realtime;
+      wait (lan_b_in.frames_sent > sent_before[1]);
+      first_in[1] = $realtime;
+      wait (lan_b_in.frames_sent >= sent_before[1] + longint'(frames));
+      last_in[1] = $realtime;
+    end
+    begin
+      wait (interlink_in.frames_sent > sent_before[2]);
+      first_in[2] = $realtime;
+      wait (interlink_in.frames_sent >= sent_before[2] + longint'(frames));
+      last_in[2] = $realtime;
     end
   join
   drain();
@@ -1409,8 +1408,8 @@ task automatic test_hsr_port_load(box_mode_e mode);
     sent[1] = lan_b_in.frames_sent - sent_before[1];
     sent[2] = interlink_in.frames_sent - sent_before[2];
     for (int p = 0; p < 3; p++) begin
-      load[p] = real'(sent[p]) * real'((p < 2 ? ring_bytes : port2_bytes) + WireOverhead) *
-          ByteTime / (ended[p] - started);
+      load[p] = real'(frames - 1) * real'((p < 2 ? ring_bytes : port2_bytes) + WireOverhead) *
+          ByteTime / (last_in[p] - first_in[p]);
       if (sent[p] < longint'(frames)) begin
         tb_fail($sformatf("port %0d sent %0d frames into the box, %0d expected", p, sent[p], frames
                 ));
