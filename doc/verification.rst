@@ -418,6 +418,15 @@ Test                                    Covers        Checks
                                                       the wait, the six frames reach the host as the model decided them
                                                       in PRP mode, and HSR-SAN traffic follows once the ports are
                                                       enabled again.
+``top_hsr_port_load``                   R1, H         HSR-SAN, 1,500 64-byte tagged ring frames on each ring port and
+                                                      1,500 64-byte SAN frames on port 2, all three back to back at
+                                                      once. ``MIB_RX_OVERFLOW`` stays 0 on ports 0 to 2, nothing is
+                                                      refused, the model accounts for every frame.
+``top_coupling_port_load``              R1, H         The same in HSR-PRP-A with trailered PRP frames on port 2.
+``top_coupling_host_refusal``           H, HR-4       HSR-PRP-A. The host refuses the port 2 copies of 12 PRP
+                                                      broadcasts (thresholds 0) and then takes each partner ring copy
+                                                      once. With its stream held it takes the port 2 copies once and
+                                                      never a ring copy.
 ``top_hsr_through_unicast``             HR-1          Two ring nodes exchange 2,000 unicasts at 6 Gb/s each way beside
                                                       SAN traffic. ``MIB_THROUGH_UNICAST`` rises by 2,000 and port 2
                                                       refuses nothing.
@@ -1305,15 +1314,9 @@ without failing. Items marked (release) block the release.
 
 The HSR modes add these items.
 
-- Nine HSR tests also ran on two more seeds each. The two failures seen,
-  both on one seed, came from the insert of a trailered port 2 frame that the
-  host did not take, which the design has since changed to the rule of the
-  interface note, and those runs have not been repeated.
-  ``top_hsr_circulation``, ``top_coupling_lengths``, ``top_hsr_latency``,
-  ``top_hsr_ptp`` and ``top_hsr_supervision`` have run on the seed of their
-  list line only.
-- No top-level test has the host refuse the port 2 copy of a PRP frame,
-  which ``tables_decide_hsr_directed`` checks at the unit.
+- Every top-level HSR and coupling test (16) also passed on seeds 9101 and
+  9102 (``tools/run_tests.py --seed``), once each, on the tree before the
+  held mode commit.
 - ``top_min_hsr_ring`` failed once because tshark found all four of its pcaps
   damaged (runs of zero bytes inside records), and passed when run again
   alone. The cause, perhaps a second writer of the same file, was not found.
@@ -1326,10 +1329,17 @@ The HSR modes add these items.
 - At its reset value of 4 ticks, ``RING_HOLD`` counts evictions in a healthy
   ring at full load with 8,192 entries, because the mean entry life is close
   to it. ``top_hsr_circulation`` sets one tick.
-- The port FIFO bound is not shown for the HSR modes, because ring records
-  use the whole take rate that the bound assumes. No top-level test runs
-  both ring ports and port 2 at line rate with ``MIB_RX_OVERFLOW`` checked,
-  and ``tables_decide_hsr_line_rate`` shows the rate at the unit only.
+- The port FIFO bound is not proved for the HSR modes, because ring records
+  use the whole take rate that the bound assumes. ``top_hsr_port_load`` and
+  ``top_coupling_port_load`` run all three receive ports back to back for
+  1,500 frames with no overflow, and ``tables_decide_hsr_line_rate`` shows
+  the rate at the unit.
+- ``a_admission_latency`` times no admission in the HSR modes (the top
+  checker reports the matching given up on every port), so the 96-cycle
+  admission bound is unchecked there. The cause has not been traced.
+- No top-level test runs ring pass-through at line rate beside port 2 at
+  line rate, because that oversubscribes a ring port and the model has no
+  account of refused ring copies.
 - The worst PRP mix of ``tables_decide_host_burst`` has not been run with
   ring records beside it.
 - For a supervision frame behind a tag the node key is the TLV1 MAC and the
