@@ -91,10 +91,8 @@ module bnl_fwd_admit
   assign group = req.dst_mac[GroupBit];
   assign deliverable = !req.discard || req.ptp_event;
   assign ring_onward = !(box_address || req.dst_proxied);
-  // The node table cannot tell a PRP node behind the partner RedBox from a
-  // ring node, so in the coupling modes it withholds no unicast from port 2.
-  assign interlink_wanted = (group || req.dst_proxied
-      || !((req.dst_ring_node && !coupling) || box_address)) && !(coupling && req.own_net);
+  assign interlink_wanted = (group || req.dst_proxied || !(req.dst_ring_node || box_address))
+      && !(coupling && req.own_net);
   assign other_ring = (req.src == PORT_LAN_A) ? port_mask_t'(1 << PORT_LAN_B)
                                               : port_mask_t'(1 << PORT_LAN_A);
 

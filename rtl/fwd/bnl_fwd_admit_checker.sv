@@ -90,9 +90,15 @@ module bnl_fwd_admit_checker
       resp_valid && asked_tagged_ring && mode_is_coupling(
       asked_mode
   ) && !asked.own_frame && !asked.ring_repeat && !asked.supervision &&
-      (!asked.discard || asked.ptp_event) && !asked.own_net &&
+      (!asked.discard || asked.ptp_event) && !asked.own_net && !asked.dst_ring_node &&
       asked.dst_mac != asked_mac |-> dest[PORT_INTERLINK])
   else $error("first copy of a coupling ring frame withheld from port 2");
+
+  a_through_unicast_not_interlink :
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
+      resp_valid && asked_tagged_ring && asked.dst_ring_node && !asked.dst_proxied
+      |-> !dest[PORT_INTERLINK])
+  else $error("through unicast given to port 2");
 
   a_ring_through_one_way :
   assert property (@(posedge clk) disable iff (rst || !checks_on)

@@ -297,7 +297,7 @@ package bnl_pkg;
     logic own_frame;  // sent by the box, a proxied SAN, or this RedBox's PRP LAN
     logic ring_repeat;  // drop-table hit whose mask holds the receiving port
     logic dst_proxied;  // unicast to a proxied SAN
-    logic dst_ring_node;  // unicast to a node in the node table
+    logic dst_ring_node;  // unicast to a node in the node table, not a PRP-side one
     logic own_net;  // coupling: the tag's net identifier is PRP_NET_ID
   } admit_req_t;
 

@@ -488,6 +488,9 @@ module bnl_decide
     node_view_data[NodeViewDataW-1:0] = treq.entry[MacW+:NodeViewDataW];
     node_view_data.seq_valid = 1'b1;
     node_view_data.base = node_view_data.highest;
+    node_view_data.kept_seq = {NumLans{node_view_data.highest}};
+    // Software cannot see the mark, so a written node is never held back from port 2.
+    node_view_data.prp_side = 1'b1;
     node_view_data.learned = now_coarse[LearnW-1:0] - LearnHeldAge;
   end
 
@@ -744,6 +747,7 @@ module bnl_decide
       .node_res_error       (node_res_error),
       .node_res_key         (node_res_key),
       .node_res_view        (node_res_data[NodeViewDataW-1:0]),
+      .node_res_prp_side    (node_res_data.prp_side),
       .own_squash           (own_squash),
       .done_valid           (done_valid),
       .done                 (done),

@@ -22,6 +22,12 @@ bind bnl_decide bnl_decide_checker u_checker (
     .drop_wb_action  (drop_wb_action),
     .drop_wb_kind    (u_late.drop_kind_at[bnl_tables_pkg::DropWrite-bnl_tables_pkg::LateRead-2]),
     .drop_wb_hsr     (fields_at[bnl_tables_pkg::DropWrite-1].hsr),
+    .node_frame      (u_node.b.frame),
+    .node_hit        (u_node.b.hit),
+    .node_was_prp    (u_node.b.entry.prp_side),
+    .node_evidence   (u_node.prp_evidence),
+    .node_next       (u_node.next_entry),
+    .coupling        (bnl_pkg::mode_is_coupling(box_mode)),
     .mode_clear      (mode_clear),
     .pipe_busy       (frame_at != '0 || drop_wait_active != '0 || u_late.drop_active_at != '0)
 );

@@ -27,6 +27,12 @@ module bnl_decide_checker
     input wb_action_e  drop_wb_action,
     input op_kind_e    drop_wb_kind,
     input logic        drop_wb_hsr,
+    input logic        node_frame,
+    input logic        node_hit,
+    input logic        node_was_prp,
+    input logic        node_evidence,
+    input node_data_t  node_next,
+    input logic        coupling,
     input logic        mode_clear,
     input logic        pipe_busy
 );
@@ -119,6 +125,21 @@ module bnl_decide_checker
   assert property (@(posedge clk) disable iff (rst || !checks_on)
       drop_wb_kind == OP_FRAME && drop_wb_hsr |-> drop_wb_action != WB_REMOVE)
   else $error("an HSR frame removed its drop entry");
+
+  // PRP-SIDE MARK OF A NODE
+  a_prp_side_sticky :
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
+      node_frame && node_hit && node_was_prp |-> node_next.prp_side)
+  else $error("PRP-side mark of a node cleared by a frame");
+
+  a_prp_side_coupling :
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
+      node_frame && !coupling |-> !node_evidence)
+  else $error("PRP-side evidence outside the coupling modes");
+
+  a_node_spare_zero :
+  assert property (@(posedge clk) disable iff (rst || !checks_on) node_frame |-> !node_next.spare)
+  else $error("spare bit of a node entry written as one");
 
   // MODE CHANGE
   a_clear_when_idle :

@@ -77,6 +77,7 @@ module bnl_decide_late
     input logic                            node_res_error,
     input logic        [     NodeKeyW-1:0] node_res_key,
     input logic        [NodeViewDataW-1:0] node_res_view,
+    input logic                            node_res_prp_side,
 
     // PROBE RESULT: THE FRAME IS THE BOX'S OWN, AT THE NODE WRITE-BACK STAGE
     output logic own_squash,
@@ -184,17 +185,19 @@ module bnl_decide_late
   // A ring frame's slot issues ProbeGap slots after its probe, and the next
   // probe at least one slot after the frame, so each register holds the
   // probe's answer from before the frame's stage that takes it until after.
-  logic probe_node_hit;  // destination in the node table
+  logic probe_ring_node;  // destination in the node table, not PRP-side in a coupling mode
   logic probe_proxy_hit;  // source in the proxy table
   logic [LateResult-ProbeNodeStage-1:0] dst_node_q;
   logic [LateResult-NodeWbStage-1:0] own_proxy_q;
 
   always_ff @(posedge clk) begin
-    if (node_res_valid && node_kind == OP_PROBE) probe_node_hit <= node_res_hit;
+    if (node_res_valid && node_kind == OP_PROBE) begin
+      probe_ring_node <= node_res_hit && !(coupling && node_res_prp_side);
+    end
     if (proxy_res_valid && proxy_kind_at[ResultDelay-1] == OP_PROBE) begin
       probe_proxy_hit <= proxy_res_hit;
     end
-    dst_node_q  <= {dst_node_q[LateResult-ProbeNodeStage-2:0], probe_node_hit};
+    dst_node_q  <= {dst_node_q[LateResult-ProbeNodeStage-2:0], probe_ring_node};
     own_proxy_q <= {own_proxy_q[LateResult-NodeWbStage-2:0], own_squash};
   end
 
@@ -257,7 +260,7 @@ module bnl_decide_late
       own_removed_b <= frame_at[LateResult] && own_frame && drop_src == PORT_LAN_B;
       ring_repeat_a <= ring_repeat && drop_src == PORT_LAN_A;
       ring_repeat_b <= ring_repeat && drop_src == PORT_LAN_B;
-      through_unicast <= drop_frame && !drop_res_hit && !own_frame && dst_ring_node && !coupling;
+      through_unicast <= drop_frame && !drop_res_hit && !own_frame && dst_ring_node;
       ring_untagged_a <= frame_at[LateResult] && late_fields.ring_untagged
           && drop_src == PORT_LAN_A;
       ring_untagged_b <= frame_at[LateResult] && late_fields.ring_untagged

@@ -63,6 +63,7 @@ module bnl_decide_node
     logic [SeqW-1:0] dist_base;
     logic [NumLans-1:0][SeqW-1:0] dist_cand;
     logic [NumLans-1:0][SeqW-1:0] dist_kept;  // kept frame minus this frame
+    logic [NumLans-1:0] kept_valid;
     logic [NumLans-1:0] kept_above_high;
     logic [NumLans-1:0] above_kept;
     logic lane;  // receiving LAN, 1 for B
@@ -102,6 +103,7 @@ module bnl_decide_node
     for (int k = 0; k < NumLans; k++) begin
       a.dist_cand[k]       <= res_fields.seq - res_data.cand_seq[k];
       a.dist_kept[k]       <= res_data.kept_seq[k] - res_fields.seq;
+      a.kept_valid[k]      <= res_data.kept_seq[k] != res_data.highest;
       a.kept_above_high[k] <= res_data.kept_seq[k] > res_data.highest;
       a.above_kept[k]      <= res_fields.seq > res_data.kept_seq[k];
     end
@@ -135,7 +137,7 @@ module bnl_decide_node
   // are numbered from it. The bound is fixed rather than taken from the
   // window, because a window near half the space would switch the rule off.
   assign kept_sum = {1'b0, a.dist_kept[other]} + RestartBound;
-  assign straddle = ahead_high && a.entry.kept_valid[other] && kept_sum < HalfSpace;
+  assign straddle = ahead_high && a.kept_valid[other] && kept_sum < HalfSpace;
   assign kept_wrap = a.kept_above_high[other] ? a.wrap_down : a.entry.wrap;
 
   always_comb begin
@@ -165,24 +167,23 @@ module bnl_decide_node
       seq_state.base = a.fields.seq;
       seq_state.agree = '0;
       seq_state.cand_seq = '0;
-      seq_state.kept_valid = '0;
-      seq_state.kept_seq = '0;
+      seq_state.kept_seq = {NumLans{a.fields.seq}};
       frame_wrap = '0;
     end else begin
       // highest and the frame's wrap count
       if (ahead_high) begin
-        seq_state.kept_valid = '0;
         if (straddle) begin
           seq_state.highest = a.entry.kept_seq[other];
+          seq_state.kept_seq[a.lane] = a.entry.kept_seq[other];
           seq_state.wrap = kept_wrap;
           frame_wrap = straddle_wrap;
         end else begin
           seq_state.highest = a.fields.seq;
+          seq_state.kept_seq = {NumLans{a.fields.seq}};
           seq_state.wrap = wrap_from_high;
         end
       end else begin
-        seq_state.kept_valid[a.lane] = 1'b1;
-        seq_state.kept_seq[a.lane]   = a.fields.seq;
+        seq_state.kept_seq[a.lane] = a.fields.seq;
       end
 
       // window and resynchronization runs
@@ -317,13 +318,20 @@ module bnl_decide_node
 
   node_data_t next_entry;
   logic on_lan_b;
+  logic prp_evidence;
 
+  // PRP-side evidence: a ring frame of this PRP network, or a trailered port 2
+  // frame, which the HSR modes take in the coupling modes alone.
   assign on_lan_b = b.fields.lane_b;
+  assign prp_evidence = b.fields.own_net
+      || (b.fields.hsr && b.fields.src == PORT_INTERLINK && b.fields.trailer_valid);
 
   always_comb begin
     logic [7:0] size_count;
     next_entry = b.seq_state;
     next_entry.learned = learned;
+    next_entry.spare = 1'b0;
+    next_entry.prp_side = (b.hit && b.entry.prp_side) || prp_evidence;
     if (b.hit) begin
       next_entry.dan = b.entry.dan;
       next_entry.seen_a = b.entry.seen_a;

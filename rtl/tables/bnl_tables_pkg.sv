@@ -121,8 +121,10 @@ package bnl_tables_pkg;
     // window and restart state, not visible to software
     logic [LearnW-1:0] learned;
     logic seq_valid;
-    logic [NumLans-1:0] kept_valid;  // latest frame behind the highest, per LAN
-    logic [NumLans-1:0][SeqW-1:0] kept_seq;
+    // A kept frame equal to the highest stands for none, freeing two valid bits.
+    logic prp_side;  // node reached through port 2 in the coupling modes
+    logic spare;  // stored as zero
+    logic [NumLans-1:0][SeqW-1:0] kept_seq;  // latest frame behind the highest, per LAN
     logic [NumLans-1:0][1:0] agree;  // one resynchronization run per receiving LAN
     logic [NumLans-1:0][SeqW-1:0] cand_seq;
     logic [SeqW-1:0] base;  // window base
