@@ -34,6 +34,7 @@ module bnl_fwd_admit_tb;
   int ring_onward = 0;
   int ring_to_interlink = 0;
   int coupling_host_interlink = 0;
+  int coupling_through = 0;  // first copies to a ring node kept off port 2
 
   always #1 clk = !clk;
 
@@ -131,12 +132,10 @@ module bnl_fwd_admit_tb;
           return dest;
         end
         dest[PORT_HOST] = host_filter(r);
-        // A unicast to a known ring node stays off port 2 in HSR-SAN only.
-        if (coupling) begin
-          wanted_on_interlink = (r.dst_mac[MacW-8] || r.dst_proxied || !to_box) && !r.own_net;
-        end else begin
-          wanted_on_interlink = r.dst_mac[MacW-8] || r.dst_proxied || (!r.dst_ring_node && !to_box);
-        end
+        // A unicast to a ring node stays off port 2, and in the coupling modes
+        // so does every frame of this PRP network.
+        wanted_on_interlink = r.dst_mac[MacW-8] || r.dst_proxied || (!r.dst_ring_node && !to_box);
+        if (coupling && r.own_net) wanted_on_interlink = 1'b0;
         dest[PORT_INTERLINK] = wanted_on_interlink;
       end
       PORT_INTERLINK: begin
@@ -218,6 +217,12 @@ module bnl_fwd_admit_tb;
         && expected[PORT_INTERLINK] && (r.host_dest_mask & MaskInterlink) == '0) begin
       coupling_host_interlink++;
     end
+    if (box_mode inside {MODE_HSR_PRP_A, MODE_HSR_PRP_B} && r.src inside {PORT_LAN_A, PORT_LAN_B}
+        && r.hsr_tagged && !r.own_frame && !r.ring_repeat && !r.supervision
+        && (!r.discard || r.ptp_event) && !r.own_net && !r.dst_mac[MacW-8] && !r.dst_proxied
+        && r.dst_ring_node && !expected[PORT_INTERLINK]) begin
+      coupling_through++;
+    end
     @(negedge clk);
     req_valid = 1'b1;
     req = r;
@@ -255,10 +260,12 @@ module bnl_fwd_admit_tb;
         $error("mode %0d: %0d answers checked of %0d", mode, checked[mode], requests);
       end
     end
-    if (ring_onward == 0 || ring_to_interlink == 0 || coupling_host_interlink == 0) begin
+    if (ring_onward == 0 || ring_to_interlink == 0 || coupling_host_interlink == 0
+        || coupling_through == 0) begin
       errors++;
-      $error("rule not reached: onward %0d, to port 2 %0d, coupling host to port 2 %0d",
-             ring_onward, ring_to_interlink, coupling_host_interlink);
+      $error(
+          "rule not reached: onward %0d, to port 2 %0d, coupling host to port 2 %0d, coupling through %0d",
+          ring_onward, ring_to_interlink, coupling_host_interlink, coupling_through);
     end
     $display(
         "BNL_INFO answers checked per mode %0d %0d %0d %0d, ring onward %0d, ring to port 2 %0d",

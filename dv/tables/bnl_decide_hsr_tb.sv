@@ -158,13 +158,14 @@ module bnl_decide_hsr_tb;
   // an arrival mask per frame, destinations from the node and proxy tables
   // as they stand before the record.
   box_mode_e mode;
-  bit nodes[logic [MacW-1:0]];
+  bit nodes[logic [MacW-1:0]];  // PRP-side mark of each node
   int proxy_next[logic [MacW-1:0]];
   int drop_mask[logic [MacW+SeqW-1:0]];
   int box_next;
   int expect_count[MibBoxCount];
   int seen[MibCount];
   bit discard_seen[string];  // last admission request of each record name
+  bit ring_node_seen[string];
 
   typedef struct {
     cell_t handle;
@@ -214,6 +215,7 @@ module bnl_decide_hsr_tb;
       bit p2_trailer;
       bit own;
       bit dan_tlv;
+      logic [MacW-1:0] learn_mac;
 
       check(sent.size() > 0, "admission request without a record");
       item = sent.pop_front();
@@ -252,15 +254,18 @@ module bnl_decide_hsr_tb;
         end else begin
           bit hit;
           if (unicast_other(r.parse.dst_mac)) begin
-            e.dst_proxied   = proxy_next.exists(r.parse.dst_mac);
-            e.dst_ring_node = !e.dst_proxied && nodes.exists(r.parse.dst_mac);
+            e.dst_proxied = proxy_next.exists(r.parse.dst_mac);
+            // in the coupling modes a PRP-side node is reached through port 2
+            e.dst_ring_node = !e.dst_proxied && nodes.exists(r.parse.dst_mac) &&
+                !(coupling_mode() && nodes[r.parse.dst_mac]);
           end
-          nodes[dan_tlv?r.parse.sup_mac : r.parse.src_mac] = 1'b1;
+          // a frame of this PRP network marks its node PRP-side for good
+          learn_mac = dan_tlv ? r.parse.sup_mac : r.parse.src_mac;
+          nodes[learn_mac] = (nodes.exists(learn_mac) && nodes[learn_mac]) || e.own_net;
           hit = drop_mask.exists(key);
           if (!hit) begin
             if (!item.reject) drop_mask[key] = int'(bit_of_port);
-            // the coupling modes give such a unicast to port 2, so none counts
-            if (e.dst_ring_node && !coupling_mode()) expect_count[MIB_THROUGH_UNICAST]++;
+            if (e.dst_ring_node) expect_count[MIB_THROUGH_UNICAST]++;
           end else if ((drop_mask[key] & bit_of_port) == 0) begin
             e.discard = 1'b1;
             drop_mask[key] |= int'(bit_of_port);
@@ -279,7 +284,7 @@ module bnl_decide_hsr_tb;
         // the ring gets the frame in any case, so only the host's answer inserts
         c.net_id = NetId;
         c.lan_bit = r.parse.lan_id[0];
-        nodes[r.parse.src_mac] = 1'b1;
+        nodes[r.parse.src_mac] = 1'b1;  // PRP-side
         if (!drop_mask.exists(key)) begin
           if (accept[PORT_HOST]) drop_mask[key] = int'(bit_of_port);
         end else begin
@@ -295,7 +300,8 @@ module bnl_decide_hsr_tb;
         proxy_next[r.parse.src_mac] = (proxy_next[r.parse.src_mac] + 1) % 65536;
       end
 
-      discard_seen[item.name] = admit.req.discard;
+      discard_seen[item.name]   = admit.req.discard;
+      ring_node_seen[item.name] = admit.req.dst_ring_node;
       check(admit.req.src == r.src && admit.req.dst_mac == r.parse.dst_mac, $sformatf(
             "%s: admission request of another record", item.name));
       check(admit.req.discard == e.discard, $sformatf(
@@ -575,9 +581,15 @@ module bnl_decide_hsr_tb;
     logic [MacW-1:0] never[$];
     table_resp_t resp;
     logic [MacW-1:0] dan;
+    logic [TableEntryW-1:0] entry;
     logic lan;
+    int through_before;
+    string through_names[$];
+    string port2_names[$];
     dan = DanMacBase + 1;
     lan = this_lan_bit();
+    through_before = expect_count[MIB_THROUGH_UNICAST];
+    ring_node_seen.delete();
     // our own PathId back from the ring
     add(ring_record(PORT_LAN_A, DanMacBase + 9, GroupMac, 16'd5, {NetId, lan}), "own PathId");
     // a PRP node's frame: port 2 first, then the partner's ring copies
@@ -595,9 +607,45 @@ module bnl_decide_hsr_tb;
     add(ring_record(PORT_LAN_B, dan, GroupMac, 16'd42, {NetId, !lan}), "dan42 from partner on B");
     // another network's frame is no own net
     add(ring_record(PORT_LAN_A, dan + 1, GroupMac, 16'd3, {3'd2, 1'b0}), "net 2 frame");
+    // through unicasts: a ring node is held back from port 2, a PRP-side node
+    // is not, and the mark survives a later ring frame of the node
+    add(ring_record(PORT_LAN_A, dan + 2, dan + 1, 16'd4, {3'd2, 1'b0}), "to ring node on A");
+    add(ring_record(PORT_LAN_B, dan + 2, dan + 1, 16'd4, {3'd2, 1'b1}), "to ring node on B");
+    add(ring_record(PORT_LAN_A, dan + 2, dan, 16'd5, {3'd2, 1'b0}), "to prp node");
+    add(ring_record(PORT_LAN_B, dan, GroupMac, 16'd43, {3'd2, 1'b1}), "prp node with net 2");
+    add(ring_record(PORT_LAN_A, dan + 2, dan, 16'd6, {3'd2, 1'b0}), "to prp node again");
+    add(ring_record(PORT_LAN_A, dan + 1, GroupMac, 16'd7, {NetId, !lan}), "ring node via partner");
+    add(ring_record(PORT_LAN_A, dan + 2, dan + 1, 16'd8, {3'd2, 1'b0}), "to marked node");
+    add(ring_record(PORT_LAN_A, dan + 2, dan + 4, 16'd10, {3'd2, 1'b0}), "to unknown node");
+    add(ring_record(PORT_LAN_A, dan + 3, dan + 2, 16'd11, {NetId, !lan}), "own net to ring node");
+    through_names = '{"to ring node on A", "to ring node on B", "own net to ring node"};
+    port2_names = '{
+        "to prp node",
+        "to prp node again",
+        "to marked node",
+        "to written node",
+        "to unknown node"
+    };
     // port 2 frame without a trailer: a SAN of the PRP LAN
     add(base_record(PORT_INTERLINK, SanMacBase + 7, GroupMac, '0), "prp san frame");
     add(base_record(PORT_HOST, BoxMac, GroupMac, '0), "host frame");
+    drive_records();
+    drain();
+    // A node written by software counts as PRP-side. The write is a node
+    // loss, which moves the learn time of nodes first seen in its drop tick,
+    // so it follows the frames above and the time then skips a tick.
+    table_op(TABLE_NODE, TABLE_OP_SEARCH, '0, TableEntryW'(dan + 5), resp);
+    check(!resp.found, "coupling directed: written node present before its write");
+    entry = '0;
+    entry[MacW-1:0] = dan + 5;
+    entry[96+:CoarseW] = time_bus.now[NodeAgeShift+:CoarseW];
+    entry[112+:CoarseW] = time_bus.now[NodeAgeShift+:CoarseW];
+    table_op(TABLE_NODE, TABLE_OP_WRITE, resp.index, entry, resp);
+    nodes[dan+5] = 1'b1;
+    repeat (30) @(posedge clk);  // past the write-back
+    time_skip = 64'd1 << CoarseShift;
+    repeat (2) @(posedge clk);
+    add(ring_record(PORT_LAN_B, dan + 2, dan + 5, 16'd12, {3'd2, 1'b1}), "to written node");
     drive_records();
     drain();
     check(discard_seen.exists("dan42 on port 2, host full") && discard_seen.exists(
@@ -610,6 +658,16 @@ module bnl_decide_hsr_tb;
           "coupling directed: dan42 entry mask %b, expected 011 (ring ports only)",
           resp.entry[DropMaskLsb+:3]
           ));
+    foreach (through_names[k]) begin
+      check(ring_node_seen.exists(through_names[k]) && ring_node_seen[through_names[k]], $sformatf(
+            "coupling directed: %s not to a ring node", through_names[k]));
+    end
+    foreach (port2_names[k]) begin
+      check(ring_node_seen.exists(port2_names[k]) && !ring_node_seen[port2_names[k]], $sformatf(
+            "coupling directed: %s taken as to a ring node", port2_names[k]));
+    end
+    check(expect_count[MIB_THROUGH_UNICAST] - through_before == 2,
+          "coupling directed: the model disagrees with the two through unicasts written by hand");
     check_counts("coupling directed");
     never.push_back(DanMacBase + 9);
     check_tables(never);
