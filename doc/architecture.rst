@@ -383,6 +383,13 @@ one 17-bit add or compare chain and a few multiplexers. Because the node table's
 every operation on one entry, two copies of a frame see the node state in
 arrival order, whatever their spacing.
 
+A kept frame is stored as the highest number when there is none, so the
+entry needs no valid bit for it. One of the two bits this frees holds the
+PRP-side mark of the coupling modes, and the other is stored as zero. The
+node word thus keeps its 182 data bits and its 256-bit code word. The first
+stage compares each kept frame with the highest beside the other
+distances.
+
 All three tables use one hashed-table engine. It has four banks, each
 4-way set associative in its own single-port RAM, addressed by its own H3
 hash of the key (a constant matrix table). A lookup reads the candidate set
@@ -634,7 +641,9 @@ the proxy table. The frame slot issues four slots after its probe, so that
 the probe's proxy answer is known before the frame's node write-back, which
 is squashed for an own frame. The probe answers are held in registers until
 the stage that takes them, and the next probe cannot issue before the frame
-slot, so the two answers of one record are never mixed with another's.
+slot, so the two answers of one record are never mixed with another's. The
+node answer is registered as one bit, a hit on a ring node, with the
+PRP-side mark masked in at the result register in the coupling modes alone.
 
 The slots between a probe and its frame carry no record, because the
 pipeline keeps its single waiting token and its order. Scrubs can use

@@ -894,15 +894,21 @@ test`` on this tree. The ``make model`` runs named are those recorded in
        This case was found by the top-level coupling test, after the rows
        above.
      - high
-     - In the coupling modes the node table holds no unicast back from port
-       2. A first copy of a tagged ring unicast goes to port 2 unless its
-       destination is ``BOX_MAC`` or its net identifier equals
-       ``PRP_NET_ID``, and ``MIB_THROUGH_UNICAST`` stays at 0. The HR-1 rule
-       now holds in HSR-SAN mode only. In the coupling modes through
-       unicasts between two ring nodes reach port 2 and can oversubscribe
-       it. Telling PRP nodes from ring nodes needs a wider node entry.
+     - The first fix switched the HR-1 rule off in the coupling modes, so
+       that every first copy of a tagged ring unicast went to port 2 unless
+       its destination was ``BOX_MAC`` or its net identifier equalled
+       ``PRP_NET_ID``. Through unicasts between two ring nodes then reached
+       port 2 and could oversubscribe it. Each node entry now carries a
+       PRP-side mark, set by a port 2 frame with a valid trailer or a ring
+       frame whose net identifier equals ``PRP_NET_ID``, and kept for the
+       life of the entry. In the coupling modes a first copy of a ring
+       unicast to an unmarked node is a through unicast as in HSR-SAN mode,
+       and one to a marked node goes to port 2. The mark takes a bit freed
+       from the kept-frame state, so the node word keeps its width.
      - ``top_coupling`` (every ring unicast to a PRP node leaves on port 2
        exactly once in both coupling modes, and the partner's copies of PRP
        unicasts count no through unicast). At the unit, ``fwd_admit_modes``
-       (the port 2 masks of both coupling modes) and
-       ``tables_decide_hsr_random_prp_a`` and ``_prp_b`` (the counter at 0).
+       (the port 2 masks of both coupling modes, with a unicast to a ring
+       node kept off port 2), ``tables_decide_hsr_directed`` (ring,
+       PRP-side, software-written and unknown destinations in both coupling
+       modes) and ``tables_decide_hsr_random_prp_a`` and ``_prp_b``.

@@ -1555,18 +1555,33 @@ these:
 - an individual address other than ``BOX_MAC`` that neither the node table
   nor the proxy table holds
 
-A unicast to a node in the node table passes the box on its way between two
-ring nodes. In HSR-SAN mode it is not given to port 2, and is counted in
-``MIB_THROUGH_UNICAST``.
+A unicast to a ring node in the node table passes the box on its way
+between two ring nodes. It is not given to port 2, and its first copy is
+counted in ``MIB_THROUGH_UNICAST``. It is still passed on round the ring,
+and the host takes it as before. In HSR-SAN mode every node in the node
+table is a ring node.
 
-In the coupling modes port 2 takes every first copy whose destination is not
-``BOX_MAC``, including unicasts to nodes in the node table. A PRP node that
-has sent is learned there too, from its ring copies through the partner
-RedBox, and an entry does not tell a PRP node from a ring node. Holding such
-a unicast back would lose it, because the partner RedBox holds it back from
-its own LAN by the same rule. The cost is that unicasts between two ring
-nodes also reach port 2 in the coupling modes, and at high rates they can
-fill its class queues so that other frames to port 2 are refused.
+In the coupling modes the node table also holds the PRP nodes that have
+sent, learned from port 2 and from their ring copies through the partner
+RedBox. Each node entry carries a PRP-side mark for them, so that port 2
+takes these cases too:
+
+- a unicast to a PRP-side node
+- a unicast to a node that neither table holds, as in HSR-SAN mode
+
+An entry is marked PRP-side when a frame that learns or refreshes it is a
+port 2 frame with a valid trailer, or a ring frame whose net identifier
+equals ``PRP_NET_ID``. A supervision frame that names a DAN marks the named
+node. The mark stays for the life of the entry, and a later frame with
+another net identifier does not clear it. We keep it because a unicast to a
+PRP node that is held back by both RedBoxes is lost, while one wrongly given
+to port 2 only costs bandwidth. An entry created by any other ring frame is a
+ring node. A node entry written through table access is marked PRP-side,
+because software can neither see nor set the mark. An entry removed by an
+error, by aging or by table access starts afresh when it is relearned, and
+takes the mark from the frame that relearns it. The destination is looked
+up by the ring frame's probe slot, so a node learned or marked by one of the
+last few records may not yet count.
 
 In the coupling modes a ring frame whose net identifier equals
 ``PRP_NET_ID`` is never given to port 2, because the partner RedBox brought
@@ -1872,10 +1887,10 @@ the ring port the frame arrived on.
 - ``MIB_RING_REPEAT_A`` and ``_B`` count ring frames that hit an entry whose
   mask already holds the receiving port.
 - ``MIB_THROUGH_UNICAST`` counts the unicasts that the node table holds
-  back from port 2. In HSR-SAN mode that is the first copy of each ring
-  unicast whose destination is in the node table and not in the proxy
-  table, once per frame. In the coupling modes no unicast is held back by
-  the node table, so the counter stays at 0.
+  back from port 2. That is the first copy of each ring unicast whose
+  destination is a ring node in the node table and not in the proxy table,
+  once per frame. In the coupling modes it includes such unicasts whose net
+  identifier equals ``PRP_NET_ID``, which port 2 never takes.
 - ``MIB_RING_UNTAGGED_A`` and ``_B`` count ring frames without a tag, and
   ``MIB_TAG_SIZE_MISMATCH`` counts those with a tag size mismatch instead.
   A frame dropped by the ring length rule is counted in ``MIB_RX_OVERSIZE``
@@ -1984,9 +1999,10 @@ and are ignored on a write.
 A valid drop entry written with an empty arrival mask counts, for a copy from
 any port, as an entry that lacks that port.
 
-The window base, the resynchronization runs and the kept frames of a node
-are not visible to software. A software write of a node entry sets the
-window base to *h*, with no run open and no frame kept.
+The window base, the resynchronization runs, the kept frames and the
+PRP-side mark of a node are not visible to software. A software write of a
+node entry sets the window base to *h*, with no run open and no frame kept,
+and marks the node PRP-side.
 
 Requests that meet
 ------------------

@@ -606,8 +606,8 @@ adapters. The other units count the rest.
        already received, neither delivered nor forwarded
    * - 35
      - ``THROUGH_UNICAST``
-     - HSR modes: first copies of ring unicasts to a node in the node table,
-       forwarded but not given to port 2
+     - HSR modes: first copies of ring unicasts to a ring node in the node
+       table (not PRP-side), forwarded but not given to port 2
    * - 36, 37
      - ``RING_UNTAGGED_A``, ``RING_UNTAGGED_B``
      - HSR modes: frames without an HSR tag from ring port A and B
