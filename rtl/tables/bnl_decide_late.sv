@@ -260,7 +260,8 @@ module bnl_decide_late
       own_removed_b <= frame_at[LateResult] && own_frame && drop_src == PORT_LAN_B;
       ring_repeat_a <= ring_repeat && drop_src == PORT_LAN_A;
       ring_repeat_b <= ring_repeat && drop_src == PORT_LAN_B;
-      through_unicast <= drop_frame && !drop_res_hit && !own_frame && dst_ring_node;
+      through_unicast <= drop_frame && !drop_res_hit && !own_frame && dst_ring_node
+          && !late_fields.own_net;
       ring_untagged_a <= frame_at[LateResult] && late_fields.ring_untagged
           && drop_src == PORT_LAN_A;
       ring_untagged_b <= frame_at[LateResult] && late_fields.ring_untagged
