@@ -265,7 +265,8 @@ module bnl_decide_hsr_tb;
           hit = drop_mask.exists(key);
           if (!hit) begin
             if (!item.reject) drop_mask[key] = int'(bit_of_port);
-            if (e.dst_ring_node) expect_count[MIB_THROUGH_UNICAST]++;
+            // a frame of this PRP network is kept off port 2 by its net identifier
+            if (e.dst_ring_node && !e.own_net) expect_count[MIB_THROUGH_UNICAST]++;
           end else if ((drop_mask[key] & bit_of_port) == 0) begin
             e.discard = 1'b1;
             drop_mask[key] |= int'(bit_of_port);
@@ -666,8 +667,8 @@ module bnl_decide_hsr_tb;
       check(ring_node_seen.exists(port2_names[k]) && !ring_node_seen[port2_names[k]], $sformatf(
             "coupling directed: %s taken as to a ring node", port2_names[k]));
     end
-    check(expect_count[MIB_THROUGH_UNICAST] - through_before == 2,
-          "coupling directed: the model disagrees with the two through unicasts written by hand");
+    check(expect_count[MIB_THROUGH_UNICAST] - through_before == 1,
+          "coupling directed: the model disagrees with the one through unicast written by hand");
     check_counts("coupling directed");
     never.push_back(DanMacBase + 9);
     check_tables(never);
