@@ -1585,7 +1585,9 @@ last few records may not yet count.
 
 In the coupling modes a ring frame whose net identifier equals
 ``PRP_NET_ID`` is never given to port 2, because the partner RedBox brought
-it in and the PRP nodes already have it from their other LAN.
+it in and the PRP nodes already have it from their other LAN. Such a frame
+is not counted as a through unicast, even when its destination is a ring
+node.
 
 PTP event frames behind a tag are exempt from the delivery discard. A copy
 from the other direction is delivered to port 2 and the host like a first
@@ -1889,8 +1891,9 @@ the ring port the frame arrived on.
 - ``MIB_THROUGH_UNICAST`` counts the unicasts that the node table holds
   back from port 2. That is the first copy of each ring unicast whose
   destination is a ring node in the node table and not in the proxy table,
-  once per frame. In the coupling modes it includes such unicasts whose net
-  identifier equals ``PRP_NET_ID``, which port 2 never takes.
+  once per frame. A frame whose net identifier equals ``PRP_NET_ID`` is not
+  counted, because its net identifier keeps it off port 2 whatever its
+  destination.
 - ``MIB_RING_UNTAGGED_A`` and ``_B`` count ring frames without a tag, and
   ``MIB_TAG_SIZE_MISMATCH`` counts those with a tag size mismatch instead.
   A frame dropped by the ring length rule is counted in ``MIB_RX_OVERSIZE``
