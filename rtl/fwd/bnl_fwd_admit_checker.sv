@@ -97,7 +97,7 @@ module bnl_fwd_admit_checker
   a_through_unicast_not_interlink :
   assert property (@(posedge clk) disable iff (rst || !checks_on)
       resp_valid && asked_tagged_ring && asked.dst_ring_node && !asked.dst_proxied
-      |-> !dest[PORT_INTERLINK])
+      && !asked.dst_mac[MacW-8] |-> !dest[PORT_INTERLINK])
   else $error("through unicast given to port 2");
 
   a_ring_through_one_way :
