@@ -3,7 +3,8 @@
 # is an unbounded proof by induction over six steps. The cover task shows a
 # PRP LAN frame to the interlink, a first ring copy passed on and given to port
 # 2, the copy from the other direction passed on, a coupling host frame given
-# to port 2 outside its mask and a SAN frame to both ring ports and the host.
+# to port 2 outside its mask, a coupling through unicast passed on but kept
+# off port 2, and a SAN frame to both ring ports and the host.
 [tasks]
 prove default
 cover default

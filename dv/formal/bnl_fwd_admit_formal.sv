@@ -98,7 +98,7 @@ module bnl_fwd_admit_formal
   assign tagged_ring = asked_hsr && asked_ring && asked.hsr_tagged;
 
   // PROPERTIES
-  // The bound checker bnl_fwd_admit_checker states the first nine as concurrent
+  // The bound checker bnl_fwd_admit_checker states the first ten as concurrent
   // assertions of the same name. The whole rules of PRP mode and the HSR modes
   // are stated for simulation in bnl_fwd_admit_rules_checker beside this file.
   always_ff @(posedge clk) begin
@@ -121,6 +121,10 @@ module bnl_fwd_admit_formal
 
       a_ring_through_one_way :
       assert (!(tagged_ring && asked.discard && !asked.ptp_event) || (dest & ~MaskLans) == '0);
+
+      a_through_unicast_not_interlink :
+      assert (!(tagged_ring && asked.dst_ring_node && !asked.dst_proxied && !asked.dst_mac[MacW-8])
+          || !dest[PORT_INTERLINK]);
 
       a_host_supervision_mask :
       assert (!(asked_hsr && asked.src == PORT_HOST && asked.supervision && !asked.discard)
@@ -147,6 +151,9 @@ module bnl_fwd_admit_formal
       c_coupling_host_interlink :
       cover (asked_coupling && asked.src == PORT_HOST
           && !asked.host_dest_mask[PORT_INTERLINK] && dest[PORT_INTERLINK]);
+      c_coupling_through :
+      cover (tagged_ring && asked_coupling && asked.dst_ring_node && !asked.discard
+          && !asked.own_net && !dest[PORT_INTERLINK] && (dest & MaskLans) != '0);
       c_san_to_ring :
       cover (asked_hsr && asked.src == PORT_INTERLINK && dest == (MaskLans | MaskHost));
     end

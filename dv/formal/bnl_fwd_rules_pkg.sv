@@ -77,10 +77,10 @@ package bnl_fwd_rules_pkg;
           dest[PORT_HOST] = host_filter[FilterSupervision];
         end else if (first_copy) begin
           dest[PORT_HOST] = host;
-          // the node table holds back no unicast from port 2 in the coupling modes
-          if (coupling)
-            dest[PORT_INTERLINK] = (group || req.dst_proxied || !to_box) && !req.own_net;
-          else dest[PORT_INTERLINK] = group || req.dst_proxied || !(req.dst_ring_node || to_box);
+          // a unicast to a ring node stays off port 2, and in the coupling
+          // modes so does every frame of this PRP network
+          dest[PORT_INTERLINK] = (group || req.dst_proxied || !(req.dst_ring_node || to_box))
+              && !(coupling && req.own_net);
         end
       end
     end else if (req.src == PORT_INTERLINK) begin
