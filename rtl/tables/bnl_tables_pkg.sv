@@ -118,7 +118,7 @@ package bnl_tables_pkg;
   localparam int LearnSilentTicks = 63;
 
   typedef struct packed {
-    // window and restart state, not visible to software
+    // window, restart and coupling state, not visible to software
     logic [LearnW-1:0] learned;
     logic seq_valid;
     // A kept frame equal to the highest stands for none, freeing two valid bits.
