@@ -342,6 +342,8 @@ package bnl_ref_model;
     function void forget_node(mac_t source);
       drop_key_t keys[$];
       void'(nodes.delete(source));
+      void'(ring_known.delete(source));
+      void'(prp_side.delete(source));
       foreach (drop_table[entry_key]) begin
         if (entry_key[71:24] == source) keys.push_back(entry_key);
       end
@@ -430,6 +432,11 @@ package bnl_ref_model;
     function void write_node(mac_t source, logic [15:0] highest, logic [7:0] wrap);
       logic [63:0] short_keys[$];
       learn_node(source, highest, wrap, 1);
+
+      // Software cannot see the PRP-side mark, so a written entry starts
+      // PRP-side and never holds a unicast back from port 2.
+      if (!ring_known.exists(source)) ring_known[source] = $realtime;
+      mark_prp_side(source);
       foreach (earlier_entry[short_key]) begin
         if (short_key[63:16] == source) short_keys.push_back(short_key);
       end
@@ -708,6 +715,8 @@ package bnl_ref_model;
     bit poisoned[drop_key_t];
     int prior_mask;  // mask the last hit found
     realtime ring_known[mac_t];  // node table entries of the HSR modes, by learn time
+    realtime prp_side[mac_t];  // coupling: entries marked PRP-side, by time of the mark
+    int interlink_sent[logic [63:0]];  // port 2 frames of the HSR modes, expected or not
     realtime proxied[mac_t];  // proxy table entries, by learn time
     copy_template templates[4][logic [63:0]][$];  // copies a ring or port 2 frame may carry
     longint other_lan_discards_open = 0;  // discards the rules may count or not
@@ -753,6 +762,7 @@ package bnl_ref_model;
       ring_time.delete();
       ring_order.delete();
       ring_known.delete();
+      prp_side.delete();
     endfunction
 
     // REGISTERS OF THE MODES
@@ -818,6 +828,18 @@ package bnl_ref_model;
       return 1;
     endfunction
 
+    // A PRP-side mark stays for the life of the entry.
+    function void mark_prp_side(mac_t mac);
+      if (!prp_side.exists(mac)) prp_side[mac] = $realtime;
+    endfunction
+
+    function bit is_prp_side(mac_t mac, output bit recent);
+      recent = 0;
+      if (!prp_side.exists(mac)) return 0;
+      recent = $realtime - prp_side[mac] < RecentLearn;
+      return 1;
+    endfunction
+
     function bit is_proxied(mac_t mac, output bit recent);
       recent = 0;
       if (!proxied.exists(mac)) return 0;
@@ -829,8 +851,10 @@ package bnl_ref_model;
       if (!proxied.exists(mac)) proxied[mac] = $realtime;
     endfunction
 
-    // A supervision frame of type 20, 21 or 23 marks its TLV1 MAC a ring node.
-    function void learn_supervision(byte_q_t plain);
+    // A supervision frame of type 20, 21 or 23 teaches the node table its
+    // TLV1 MAC. In the coupling modes the entry is marked PRP-side when the
+    // partner RedBox brought the frame in.
+    function void learn_supervision(byte_q_t plain, logic [3:0] path);
       int offset;
       offset = 12 + 4 * vlan_tags(plain);
       if (plain.size() < offset + 14) return;
@@ -838,6 +862,9 @@ package bnl_ref_model;
       begin
         if (!ring_known.exists(get_mac(plain, offset + 8))) begin
           ring_known[get_mac(plain, offset+8)] = $realtime;
+        end
+        if (mode_is_coupling(mode) && path[3:1] == prp_net_id) begin
+          mark_prp_side(get_mac(plain, offset + 8));
         end
       end
     endfunction
@@ -1100,7 +1127,8 @@ package bnl_ref_model;
       if (!ring_known.exists(src)) ring_known[src] = $realtime;
       supervision = is_supervision(plain);
       ptp = is_ptp_event(plain);
-      if (supervision) learn_supervision(plain);
+      if (supervision) learn_supervision(plain, path);
+      else if (mode_is_coupling(mode) && path[3:1] == prp_net_id) mark_prp_side(src);
       hit = ring_lookup(port, src, seq, open, close);
       tolerant = tolerant || open;
       if (hit == RING_REPEAT) begin
@@ -1148,8 +1176,11 @@ package bnl_ref_model;
       mac_t dst;
       bit recent_proxy;
       bit recent_node;
+      bit recent_mark;
       bit dst_proxied;
       bit dst_known;
+      bit dst_prp_side;
+      bit through;
       bit to_port2;
       bit open;
       logic [3:0] path;
@@ -1157,24 +1188,32 @@ package bnl_ref_model;
       path = hsr_path(stored);
       dst_proxied = is_proxied(dst, recent_proxy);
       dst_known = known_node(dst, recent_node);
-      open = recent_proxy || recent_node;
+      dst_prp_side = mode_is_coupling(mode) && is_prp_side(dst, recent_mark);
+      open = recent_proxy || recent_node || (mode_is_coupling(mode) && recent_mark);
       if (is_supervision(plain)) begin
         if (host_supervision) expect_frame(PortHost, digest_value, tolerant, 4'b0011, 1);
         return;
       end
 
-      // The coupling modes give every unicast but the box's to port 2, as a
-      // PRP node behind the partner RedBox is in the node table as well.
-      if (mode_is_coupling(mode)) begin
-        open = 0;
-        to_port2 = dst != box_mac && path[3:1] != prp_net_id;
-      end else if (is_group(plain) || dst_proxied) begin
+      // A unicast to a ring node of the node table passes the box between
+      // two ring nodes. In the coupling modes a node marked PRP-side takes
+      // its unicasts from port 2, as the partner RedBox holds them back
+      // from its own LAN.
+      if (is_group(plain) || dst_proxied) begin
         to_port2 = 1;
       end else begin
-        to_port2 = dst != box_mac && !dst_known;
-        if (first_copy && dst_known) begin
+        through  = dst_known && !dst_prp_side;
+        to_port2 = dst != box_mac && !through;
+        if (first_copy && through) begin
           count(box_mib(MIB_THROUGH_UNICAST), 1, tolerant || open);
         end
+      end
+      if (is_group(plain)) open = 0;
+
+      // frames the partner RedBox brought in
+      if (mode_is_coupling(mode) && path[3:1] == prp_net_id) begin
+        to_port2 = 0;
+        open = 0;
       end
       if (to_port2 || open) begin
         byte_q_t out;
@@ -1255,6 +1294,7 @@ package bnl_ref_model;
         expect_copy(port, digest_value, add_hsr_tag(body, path, seq), -1, tolerant);
       end
       if (!ring_known.exists(get_mac(stored, 6))) ring_known[get_mac(stored, 6)] = $realtime;
+      mark_prp_side(get_mac(stored, 6));
       // the entry is inserted only when the host takes the frame
       host_takes = is_supervision(body) ? host_supervision : host_wanted(body);
       hit = ring_lookup(PortInterlink, get_mac(stored, 6), seq, open, close, host_takes);
@@ -1372,6 +1412,8 @@ package bnl_ref_model;
         fail($sformatf("port 2 frame of %0d bytes before FCS and trailer", body.size()));
       end
       digest_value = key(body);
+      if (!interlink_sent.exists(digest_value)) interlink_sent[digest_value] = 0;
+      interlink_sent[digest_value]++;
       count_out(PortInterlink, digest_value, hex(stored));
       check_template(PortInterlink, digest_value, stored);
     endfunction

@@ -1819,6 +1819,7 @@ module bnl_tb;
       "top_hsr_mode_change": test_hsr_mode_change();
       "top_hsr_san": test_hsr_san_pcap();
       "top_hsr_through_unicast": test_hsr_through_unicast();
+      "top_coupling_through_unicast": test_coupling_through_unicast();
       "top_hsr_circulation": test_hsr_circulation();
       "top_hsr_ring_break": test_hsr_ring_break();
       "top_hsr_latency": test_hsr_latency();

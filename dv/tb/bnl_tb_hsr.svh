@@ -531,6 +531,136 @@ task automatic test_hsr_through_unicast();
   end
 endtask
 
+// HR-1 IN THE COUPLING MODES
+// Ring nodes 0 and 2 exchange 200-byte unicasts at 6 Gb/s each way, with
+// PRP and SAN traffic on port 2 beside them. PRP node 0 is known to the box
+// from port 2 alone, PRP node 1 from the partner's ring copies alone and PRP
+// node 2 from both. The through unicasts are forwarded, counted and never
+// given to port 2. Port 2 refuses nothing, and each ring unicast to a PRP
+// node or a SAN leaves on it exactly once.
+task automatic test_coupling_through_unicast();
+  int frames;
+  realtime period;
+  frames = 1000;
+  period = 290.0;
+  void'($value$plusargs("frames=%d", frames));
+  void'($value$plusargs("period_ns=%f", period));
+  for (int lan = 0; lan < 2; lan++) begin
+    box_mode_e mode;
+    int net;
+    int partner_unicasts;
+    logic [63:0] through_keys[$];
+    logic [63:0] prp_keys[$];
+    logic [63:0] san_keys[$];
+    longint unsigned through_before;
+    longint unsigned refused[NumClasses];
+    longint unsigned refused_before[NumClasses];
+    int leaked;
+    mode = lan == 0 ? MODE_HSR_PRP_A : MODE_HSR_PRP_B;
+    net  = lan == 0 ? 3 : 6;
+    hsr_mode(mode, net, 3, 1);
+    hsr_learn_sans(3);
+
+    step($sformatf("%s: ring nodes and PRP nodes learned", mode.name()));
+    void'(ring.node_send(0, hsr_node_frame(0, 64, 0, Broadcast)));
+    void'(ring.node_send(2, hsr_node_frame(2, 64, 0, Broadcast)));
+    void'(ring.prp_send(new_frame(ring.prp_mac(0), 60, 0, 3'd0, Broadcast), 1, 0));
+    void'(ring.prp_send(new_frame(ring.prp_mac(1), 60, 0, 3'd0, Broadcast), 0, 1));
+    void'(ring.prp_send(new_frame(ring.prp_mac(2), 60, 0, 3'd0, Broadcast)));
+    drain();
+
+    // A net 0 ring frame from PRP node 2 leaves its entry PRP-side. No ring
+    // node removes it, so each copy comes back to the box once as a repeat.
+    begin
+      byte_q_t stored;
+      byte_q_t copies [2];
+      stored = new_frame(ring.prp_mac(2), 60, 0, 3'd0, Broadcast);
+      for (int direction = 0; direction < 2; direction++) begin
+        copies[direction] = add_hsr_tag(stored, 4'(direction), ring.prp_seq);
+        ring.allowed[ring.copy_key(copies[direction])] = 2;
+      end
+      ring.prp_seq++;
+      ring.node_send_raw(ring.partner_at, copies[0], TowardA);
+      ring.node_send_raw(ring.partner_at, copies[1], TowardB);
+    end
+    drain();
+
+    read_box(MIB_THROUGH_UNICAST, through_before);
+    for (int c = 0; c < NumClasses; c++) begin
+      read_port_mib(2, mib_port_e'(int'(MIB_ADMIT_DROP_CLASS0) + c), refused_before[c]);
+    end
+
+    step($sformatf("%s: unicasts between ring nodes 0 and 2 at 6 Gb/s each way", mode.name()));
+    partner_unicasts = 0;
+    for (int i = 0; i < frames; i++) begin
+      byte_q_t stored;
+      stored = hsr_node_frame(0, 200, i % 2, ring.node_mac(2));
+      through_keys.push_back(model.key(pad60(stored)));
+      void'(ring.node_send(0, stored));
+      stored = hsr_node_frame(2, 200, 0, ring.node_mac(0));
+      through_keys.push_back(model.key(pad60(stored)));
+      void'(ring.node_send(2, stored));
+
+      if (i % 4 == 0) begin
+        int   prp;
+        int   node;
+        bit   unicast;
+        mac_t destination;
+        prp = (i / 4) % 3;
+        node = i % 8 == 0 ? 0 : 2;
+        unicast = (i / 4) % 2 == 0;
+
+        // ring unicasts to a PRP node and to a SAN
+        stored = hsr_node_frame(node, random_length(64, 600), i % 3, ring.prp_mac(prp));
+        prp_keys.push_back(model.key(pad60(stored)));
+        void'(ring.node_send(node, stored));
+        stored = hsr_node_frame(2 - node, random_length(64, 600), 0, san_mac(prp));
+        san_keys.push_back(model.key(pad60(stored)));
+        void'(ring.node_send(2 - node, stored));
+
+        // PRP and SAN frames from the PRP LAN
+        destination = unicast ? ring.node_mac(node) : Broadcast;
+        stored = new_frame(ring.prp_mac(prp), random_length(60, 600), 0, 3'd0, destination);
+        void'(ring.prp_send(stored, prp != 1, prp != 0));
+        if (unicast && prp != 0) partner_unicasts++;
+        stored = san_frame(prp, random_length(60, 600), ring.node_mac(2 - node));
+        push_port(2, new_item(frame_builder::on_wire(stored)));
+      end
+      #(period);
+    end
+    drain();
+
+    // The partner's ring copy of a PRP unicast to a ring node reaches the
+    // box as a first copy, so it is a through unicast as well.
+    hsr_expect_mib(box_counter(MIB_THROUGH_UNICAST), through_before, 2 * frames + partner_unicasts,
+                   2 * frames + partner_unicasts, {mode.name(), ": through unicasts"});
+    for (int c = 0; c < NumClasses; c++) begin
+      read_port_mib(2, mib_port_e'(int'(MIB_ADMIT_DROP_CLASS0) + c), refused[c]);
+      if (refused[c] != refused_before[c]) begin
+        tb_fail($sformatf(
+                "%s: port 2 refused %0d frames of class %0d",
+                mode.name(),
+                refused[c] - refused_before[c],
+                c
+                ));
+      end
+    end
+    leaked = 0;
+    foreach (through_keys[i]) if (model.interlink_sent.exists(through_keys[i])) leaked++;
+    if (leaked != 0) begin
+      tb_fail($sformatf(
+              "%s: port 2 received %0d of %0d through unicasts",
+              mode.name(),
+              leaked,
+              through_keys.size()
+              ));
+    end
+    hsr_once_at_interlink(prp_keys, {mode.name(), ": ring unicasts to PRP nodes"});
+    hsr_once_at_interlink(san_keys, {mode.name(), ": ring unicasts to SANs"});
+    hsr_back_to_prp();
+  end
+endtask
+
 // HR-2: A SOURCE THAT STOPS REMOVING ITS FRAMES
 // RING_HOLD is one tick (65.5 us), still far above the 2 us round trip of
 // the modelled ring, so that a full table at line rate replaces entries
@@ -885,16 +1015,16 @@ task automatic test_coupling();
     end
     drain();
 
-    // Every PRP node has sent by now, so the node table holds it. Its ring
-    // unicasts must still leave on port 2, as the partner RedBox holds them
-    // back from its own LAN in the same way.
+    // Every PRP node has sent by now, so the node table holds it marked
+    // PRP-side. Its ring unicasts must still leave on port 2, as the partner
+    // RedBox holds them back from its own LAN.
     hsr_once_at_interlink(prp_unicast_keys, {mode.name(), ": ring unicasts to PRP nodes"});
 
     // The port 2 copy of a PRP unicast to ring node 0 comes well before the
     // partner's ring copies. The host does not take it, so it inserts no
     // entry. The partner's copy toward port A then misses at the box, which
-    // passes it on and holds it back from port 2 because its net identifier
-    // is PRP_NET_ID, so it is no through unicast. The copy toward port B is
+    // passes it on and holds it back from port 2. Its destination is a ring
+    // node, so it is counted as a through unicast. The copy toward port B is
     // taken by node 0 before it reaches the box.
     step($sformatf("%s: port 2 copy of a PRP unicast ahead of the partner's copies", mode.name()
          ));
@@ -917,7 +1047,7 @@ task automatic test_coupling();
         ring.node_send_raw(ring.partner_at, partner_copy, TowardB);
         drain(1000.0);
       end
-      hsr_expect_mib(box_counter(MIB_THROUGH_UNICAST), through_before, 0, 0,
+      hsr_expect_mib(box_counter(MIB_THROUGH_UNICAST), through_before, 10, 10,
                      "partner copies of PRP unicasts after their port 2 copies");
       read_box(MIB_DUP_DISCARD_A, discard_after[0]);
       read_box(MIB_DUP_DISCARD_B, discard_after[1]);
