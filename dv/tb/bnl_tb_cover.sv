@@ -551,8 +551,8 @@ module bnl_tb_cover
         && !drop_victim_young;
   end
 
-  // The node table holds unicasts back from port 2 in HSR-SAN only, so a
-  // through unicast is covered in that mode alone and stays out of the cross.
+  // A through unicast is covered by the two properties below, one for
+  // HSR-SAN and one for the coupling modes, and stays out of the cross.
   always_ff @(posedge clk_core) begin
     if (!rst_core && hsr) begin
       for (int e = 0; e < NumRingEvents; e++) begin
@@ -564,6 +564,10 @@ module bnl_tb_cover
   c_through_unicast_hsr_san :
   cover property (@(posedge clk_core) disable iff (rst_core)
                   box_mode == MODE_HSR_SAN && ring_events[THROUGH_UNICAST]);
+
+  c_through_unicast_coupling :
+  cover property (@(posedge clk_core) disable iff (rst_core)
+                  coupling && ring_events[THROUGH_UNICAST]);
 
   // COUPLING: THE PRP LAN ON PORT 2
   // Port 2 takes part in the drop table with mask bit 2, so an entry can
