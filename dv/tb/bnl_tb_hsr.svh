@@ -532,8 +532,9 @@ task automatic test_hsr_through_unicast();
 endtask
 
 // HR-1 IN THE COUPLING MODES
-// Ring nodes 0 and 2 exchange 200-byte unicasts at 6 Gb/s each way, with
-// PRP and SAN traffic on port 2 beside them. PRP node 0 is known to the box
+// Ring nodes 0 and 2 exchange 200-byte unicasts, one each way every
+// period_ns (290 ns, or 6 Gb/s, by default), with PRP and SAN traffic on
+// port 2 beside them. PRP node 0 is known to the box
 // from port 2 alone, PRP node 1 from the partner's ring copies alone and PRP
 // node 2 from both. The through unicasts are forwarded, counted and never
 // given to port 2. Port 2 refuses nothing, and each ring unicast to a PRP
@@ -590,7 +591,11 @@ task automatic test_coupling_through_unicast();
       read_port_mib(2, mib_port_e'(int'(MIB_ADMIT_DROP_CLASS0) + c), refused_before[c]);
     end
 
-    step($sformatf("%s: unicasts between ring nodes 0 and 2 at 6 Gb/s each way", mode.name()));
+    step($sformatf(
+         "%s: unicasts between ring nodes 0 and 2 at %.1f Gb/s each way",
+         mode.name(),
+         1760.0 / period
+         ));
     partner_unicasts = 0;
     for (int i = 0; i < frames; i++) begin
       byte_q_t stored;
