@@ -448,8 +448,16 @@ Test                                    Covers        Checks
                                                       frame at port 2 once.
 ``top_coupling``                        H             HSR-PRP-A and HSR-PRP-B with the partner, PRP DANs and SANs, ring
                                                       nodes and the host, the captures checked per mode. Each of 40 ring
-                                                      unicasts to PRP nodes reaches port 2 once, and the partner's ring
-                                                      copies count no through unicast.
+                                                      unicasts to PRP nodes reaches port 2 once.
+``top_coupling_through_unicast``        HR-1, HR-6    Both coupling modes. Ring nodes 0 and 2 exchange 1,000 unicasts
+                                                      each way at 6 Gb/s beside PRP and SAN traffic on port 2. One PRP
+                                                      node is learned from port 2 only, one from the partner's ring
+                                                      copies only, one from both, and a later ring frame of net
+                                                      identifier 0 leaves its mark. ``MIB_THROUGH_UNICAST`` rises by the
+                                                      through unicasts, port 2 refuses nothing and receives none of
+                                                      them, and each ring unicast to a PRP node or SAN leaves on port 2
+                                                      once. Its list entry ``_line_rate`` sends the unicasts at line
+                                                      rate.
 ``top_coupling_sup_ring_down``          H, R5         HSR-PRP-A with both ring links faulted. The box's PRP supervision
                                                       frames leave port 2 every ``SUP_INTERVAL`` with trailer LAN A and
                                                       consecutive trailer and supervision sequence numbers, nothing
@@ -601,8 +609,9 @@ own.
    * - Each ring outcome in each HSR mode (miss, join, repeat, own frame by
        ``BOX_MAC`` and by the proxy table, untagged, size mismatch, counted
        eviction, a live entry replaced past ``RING_HOLD``), and a through
-       unicast held back in HSR-SAN, the only mode that holds one back
-     - ``cg_hsr_ring``, ``c_through_unicast_hsr_san``
+       unicast held back in each HSR mode
+     - ``cg_hsr_ring``, ``c_through_unicast_hsr_san``,
+       ``c_through_unicast_hsr_prp_a``, ``c_through_unicast_hsr_prp_b``
    * - In both coupling modes an own frame by PathId, a port 2 miss, a port
        2 copy joining an entry, a ring copy joining an entry that holds bit
        2, an entry with all three bits
@@ -1320,9 +1329,6 @@ The HSR modes add these items.
 - ``top_min_hsr_ring`` failed once because tshark found all four of its pcaps
   damaged (runs of zero bytes inside records), and passed when run again
   alone. The cause, perhaps a second writer of the same file, was not found.
-- In the coupling modes port 2 takes every first copy of a ring unicast, so
-  through unicasts between two ring nodes reach port 2 and can oversubscribe
-  it (HR-6).
 - An insert replaces the oldest of its 16 candidates, not of the table, so
   the mean entry life bounds the round trip only on average and single
   entries go earlier.
