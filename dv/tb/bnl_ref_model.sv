@@ -1200,13 +1200,14 @@ package bnl_ref_model;
       // A unicast to a ring node of the node table passes the box between
       // two ring nodes. In the coupling modes a node marked PRP-side takes
       // its unicasts from port 2, as the partner RedBox holds them back
-      // from its own LAN.
+      // from its own LAN. A frame of this PRP network never goes to port 2
+      // and is no through unicast.
       if (is_group(plain) || dst_proxied) begin
         to_port2 = 1;
       end else begin
         through  = dst_known && !dst_prp_side;
         to_port2 = dst != box_mac && !through;
-        if (first_copy && through) begin
+        if (first_copy && through && !(mode_is_coupling(mode) && path[3:1] == prp_net_id)) begin
           count(box_mib(MIB_THROUGH_UNICAST), 1, tolerant || open);
         end
       end

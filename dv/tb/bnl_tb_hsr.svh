@@ -624,7 +624,6 @@ task automatic test_coupling_through_unicast();
   for (int lan = 0; lan < 2; lan++) begin
     box_mode_e mode;
     int net;
-    int partner_unicasts;
     logic [63:0] through_keys[$];
     logic [63:0] prp_keys[$];
     logic [63:0] san_keys[$];
@@ -671,7 +670,6 @@ task automatic test_coupling_through_unicast();
          mode.name(),
          1760.0 / period
          ));
-    partner_unicasts = 0;
     for (int i = 0; i < frames; i++) begin
       byte_q_t stored;
       stored = hsr_node_frame(0, 200, i % 2, ring.node_mac(2));
@@ -702,7 +700,6 @@ task automatic test_coupling_through_unicast();
         destination = unicast ? ring.node_mac(node) : Broadcast;
         stored = new_frame(ring.prp_mac(prp), random_length(60, 600), 0, 3'd0, destination);
         void'(ring.prp_send(stored, prp != 1, prp != 0));
-        if (unicast && prp != 0) partner_unicasts++;
         stored = san_frame(prp, random_length(60, 600), ring.node_mac(2 - node));
         push_port(2, new_item(frame_builder::on_wire(stored)));
       end
@@ -710,10 +707,11 @@ task automatic test_coupling_through_unicast();
     end
     drain();
 
-    // The partner's ring copy of a PRP unicast to a ring node reaches the
-    // box as a first copy, so it is a through unicast as well.
-    hsr_expect_mib(box_counter(MIB_THROUGH_UNICAST), through_before, 2 * frames + partner_unicasts,
-                   2 * frames + partner_unicasts, {mode.name(), ": through unicasts"});
+    // The partner's ring copy of a PRP unicast to a ring node carries this
+    // network's identifier, so it is held back from port 2 without being
+    // counted as a through unicast.
+    hsr_expect_mib(box_counter(MIB_THROUGH_UNICAST), through_before, 2 * frames, 2 * frames,
+                   {mode.name(), ": through unicasts"});
     for (int c = 0; c < NumClasses; c++) begin
       read_port_mib(2, mib_port_e'(int'(MIB_ADMIT_DROP_CLASS0) + c), refused[c]);
       if (refused[c] != refused_before[c]) begin
@@ -1103,9 +1101,9 @@ task automatic test_coupling();
     // The port 2 copy of a PRP unicast to ring node 0 comes well before the
     // partner's ring copies. The host does not take it, so it inserts no
     // entry. The partner's copy toward port A then misses at the box, which
-    // passes it on and holds it back from port 2. Its destination is a ring
-    // node, so it is counted as a through unicast. The copy toward port B is
-    // taken by node 0 before it reaches the box.
+    // passes it on and holds it back from port 2. It carries this network's
+    // identifier, so it is not counted as a through unicast. The copy toward
+    // port B is taken by node 0 before it reaches the box.
     step($sformatf("%s: port 2 copy of a PRP unicast ahead of the partner's copies", mode.name()
          ));
     begin
@@ -1127,7 +1125,7 @@ task automatic test_coupling();
         ring.node_send_raw(ring.partner_at, partner_copy, TowardB);
         drain(1000.0);
       end
-      hsr_expect_mib(box_counter(MIB_THROUGH_UNICAST), through_before, 10, 10,
+      hsr_expect_mib(box_counter(MIB_THROUGH_UNICAST), through_before, 0, 0,
                      "partner copies of PRP unicasts after their port 2 copies");
       read_box(MIB_DUP_DISCARD_A, discard_after[0]);
       read_box(MIB_DUP_DISCARD_B, discard_after[1]);
