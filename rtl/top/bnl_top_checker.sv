@@ -228,59 +228,99 @@ module bnl_top_checker
 
     // ADMISSION LATENCY
     // Frames are matched in order: every frame ended at the pins reaches the
-    // line writer, and each one the writer keeps gets one admission query.
-    // Matching starts in the first cycle that the port is usable, when no
-    // frame of the port can be past its MAC yet. It is given up for the rest
-    // of the run on anything that breaks that order: a core reset, a port that
-    // is not usable, a frame that the MAC reports in error or that finds no
-    // buffer, or a writer frame whose length differs from the one at the pins.
+    // line writer, and each one the writer keeps gets one admission query,
+    // own frames and untagged ring frames included. Matching is dropped on
+    // anything that breaks that order: a core reset, a port that is not
+    // usable, a frame that the MAC reports in error or that finds no buffer,
+    // or a writer frame whose length differs from the one at the pins.
+    //
+    // Matching starts, and starts again after it was dropped, once the port
+    // is usable and drained: no frame open at its receive pins, none ended
+    // there for twice the admission bound, and every frame the writer kept
+    // has had its query. The HSR tests change the mode with the ports
+    // disabled after the start, so a single start would leave them untimed.
+    localparam int QuietPortCycles = 2 * AdmitPortCycles;
+
+    int unsigned rx_idle;
+
+    always @(posedge port_clk[p]) begin
+      if (rx_start || rx_open || rx_terminate) rx_idle <= 0;
+      else if (rx_idle < QuietPortCycles) rx_idle <= rx_idle + 1;
+    end
+
+    initial rx_idle = QuietPortCycles;
+
     logic armed;
-    logic lost;
-    logic tracked;
+    logic started;
+    int unsigned starts;
     int unsigned written;
     int unsigned queried;
     int unsigned kept_end[Ring];
     int unsigned kept;
     int unsigned source_bytes;
+    int awaiting;
     logic wr_frame_end;
     logic admit_now;
     logic mismatch;
+    logic drained;
     int unsigned admit_latency;
 
-    assign tracked = armed && !lost;
     assign wr_frame_end = wr_valid && wr_last && wr_source == port_e'(p);
     assign admit_now = admit_valid && admit_source == port_e'(p);
     assign mismatch = wr_frame_end && (written >= rx_ended ||
         rx_end_bytes[written%Ring] != source_bytes + int'(wr_bytes));
+    assign drained = usable[p] && !port_rst[p] && !rx_open && rx_idle >= QuietPortCycles &&
+        awaiting == 0 && source_bytes == 0 && !(wr_valid && wr_source == port_e'(p));
+
+    // Kept writer frames still waiting for their query, matched or not
+    always @(posedge clk_core) begin
+      if (rst_core) begin
+        awaiting <= 0;
+      end else begin
+        awaiting <= awaiting + int'(wr_frame_end && !wr_drop) - int'(admit_now);
+      end
+    end
 
     always @(posedge clk_core) begin
       if (rst_core) begin
-        lost <= armed;
-      end else if (!armed) begin
-        if (usable[p] && !rx_open) begin
-          armed <= 1'b1;
-          written <= rx_ended;
-          queried <= 0;
-          kept <= 0;
-          source_bytes <= 0;
-        end
+        armed <= 1'b0;
+        source_bytes <= 0;
       end else begin
-        if (!usable[p] || port_rst[p] || no_buffer[p] ||
-            (stat_valid[p] && !stat_tx[p] && stat_status[p] != FRAME_GOOD) || mismatch) begin
-          lost <= 1'b1;
-        end
         if (wr_valid && wr_source == port_e'(p)) begin
           source_bytes <= wr_last ? 0 : source_bytes + int'(wr_bytes);
         end
-        if (wr_frame_end) begin
-          written <= written + 1;
-          if (!wr_drop) begin
-            kept_end[kept%Ring] <= rx_end_cycle[written%Ring];
-            kept <= kept + 1;
+        if (!armed) begin
+          if (drained) begin
+            armed <= 1'b1;
+            started <= 1'b1;
+            starts <= starts + 1;
+            written <= rx_ended;
+            queried <= 0;
+            kept <= 0;
           end
+        end else begin
+          if (!usable[p] || port_rst[p] || no_buffer[p] ||
+              (stat_valid[p] && !stat_tx[p] && stat_status[p] != FRAME_GOOD) || mismatch) begin
+            armed <= 1'b0;
+          end
+          if (wr_frame_end) begin
+            written <= written + 1;
+            if (!wr_drop) begin
+              kept_end[kept%Ring] <= rx_end_cycle[written%Ring];
+              kept <= kept + 1;
+            end
+          end
+          if (admit_now) queried <= queried + 1;
         end
-        if (admit_now) queried <= queried + 1;
       end
+    end
+
+    initial begin
+      armed = 1'b0;
+      started = 1'b0;
+      starts = 0;
+      source_bytes = 0;
+      awaiting = 0;
     end
 
     always_comb begin
@@ -291,7 +331,7 @@ module bnl_top_checker
     int unsigned latency_max;
 
     always @(posedge clk_core) begin
-      if (!rst_core && tracked && admit_now) begin
+      if (!rst_core && armed && admit_now) begin
         checked <= checked + 1;
         if (admit_latency > latency_max) latency_max <= admit_latency;
       end
@@ -304,19 +344,14 @@ module bnl_top_checker
 
     final begin
       $display(
-          "bnl_top_checker: port %0d at most %0d frames past its queues (bound %0d%s), %0d admissions timed (%s), latest %0d port cycles after the last word",
+          "bnl_top_checker: port %0d at most %0d frames past its queues (bound %0d%s), %0d admissions timed (%s, %0d starts), latest %0d port cycles after the last word",
           p, past_queues_max, bound, errored ? ", checked until an uncorrectable read" : "",
-          checked, !armed ? "never matched" : lost ? "matching given up" : "matched to the end",
-          latency_max);
-    end
-
-    initial begin
-      armed = 1'b0;
-      lost  = 1'b0;
+          checked, !started ? "never matched" : armed ? "matched to the end" : "matching dropped",
+          starts, latency_max);
     end
 
     a_admission_latency :
-    assert property (@(posedge clk_core) disable iff (rst_core || !checks_on || !tracked)
+    assert property (@(posedge clk_core) disable iff (rst_core || !checks_on || !armed)
         admit_now |-> queried < kept && admit_latency <= AdmitPortCycles)
     else
       $error(
@@ -328,7 +363,7 @@ module bnl_top_checker
       );
 
     c_admission_checked :
-    cover property (@(posedge clk_core) disable iff (rst_core || !checks_on || !tracked) admit_now);
+    cover property (@(posedge clk_core) disable iff (rst_core || !checks_on || !armed) admit_now);
   end
 
 endmodule
