@@ -237,8 +237,8 @@ module bnl_top_checker
     // Matching starts, and starts again after it was dropped, once the port
     // is usable and drained: no frame open at its receive pins, none ended
     // there for twice the admission bound, and every frame the writer kept
-    // has had its query. The HSR tests change the mode with the ports
-    // disabled after the start, so a single start would leave them untimed.
+    // has had its query. A mode change is made with the ports disabled after
+    // the first start, so without a new start nothing would be timed after it.
     localparam int QuietPortCycles = 2 * AdmitPortCycles;
 
     int unsigned rx_idle;
@@ -344,10 +344,11 @@ module bnl_top_checker
 
     final begin
       $display(
-          "bnl_top_checker: port %0d at most %0d frames past its queues (bound %0d%s), %0d admissions timed (%s, %0d starts), latest %0d port cycles after the last word",
+          "bnl_top_checker: port %0d at most %0d frames past its queues (bound %0d%s), %0d admissions timed of %0d frames received (%s, %0d starts), latest %0d port cycles after the last word",
           p, past_queues_max, bound, errored ? ", checked until an uncorrectable read" : "",
-          checked, !started ? "never matched" : armed ? "matched to the end" : "matching dropped",
-          starts, latency_max);
+          checked, rx_ended,
+          !started ? "never matched" : armed ? "matched to the end" : "matching dropped", starts,
+          latency_max);
     end
 
     a_admission_latency :
