@@ -351,6 +351,7 @@ module bnl_top_checker
           latency_max);
     end
 
+    // The message reads the sampled values, as the counts have moved on by then.
     a_admission_latency :
     assert property (@(posedge clk_core) disable iff (rst_core || !checks_on || !armed)
         admit_now |-> queried < kept && admit_latency <= AdmitPortCycles)
@@ -358,9 +359,15 @@ module bnl_top_checker
       $error(
           "port %0d: admission query %0d of %0d kept, %0d port cycles after the last word",
           p,
-          queried,
-          kept,
-          admit_latency
+          $sampled(
+              queried
+          ) + 1,
+          $sampled(
+              kept
+          ),
+          $sampled(
+              admit_latency
+          )
       );
 
     c_admission_checked :
