@@ -272,7 +272,7 @@ module bnl_top_checker
     assign drained = usable[p] && !port_rst[p] && !rx_open && rx_idle >= QuietPortCycles &&
         awaiting == 0 && source_bytes == 0 && !(wr_valid && wr_source == port_e'(p));
 
-    // Kept writer frames still waiting for their query, matched or not
+    // Kept frames awaiting a query
     always @(posedge clk_core) begin
       if (rst_core) begin
         awaiting <= 0;
