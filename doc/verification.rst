@@ -535,19 +535,34 @@ the last two bounds in every top-level test. ``a_admission_latency`` times
 each admission from the frame's last word at the pins, and
 ``a_frames_past_queues`` checks each port against the bound for the shortest
 frame stored so far, until a port becomes unusable or an uncorrectable word
-or descriptor ends the check. The average gap of a busy port is not asserted.
-The columns give LAN A, LAN B and the interlink in that order.
+or descriptor ends the check. The admission matching stops while a port is
+unusable or after a core reset, and starts again once the port has been
+quiet for twice the bound (192 port cycles) with every kept frame queried,
+so frames that arrive in between are not timed. The average gap of a busy
+port is not asserted. The columns give LAN A (ring A), LAN B (ring B) and the
+interlink (port 2) in that order, from a run of the listed tests on this
+tree.
 
-=================================  =====================  ==================  ============
-Test (``make test``)               Frames past queues     Admissions timed    Latest
-                                   (bound) per port       per port            admission
-=================================  =====================  ==================  ============
-``top_lan_to_interlink``           0 (8), 0 (8), 6 (9)    220, 220, 0         16 cycles
-``top_line_rate``                  7 (8), 7 (8), 3 (9)    1,000 each          20 cycles
-``top_oversubscribed``             7 (8), 7 (8), 0 (9)    0, 0, 3,000         15 cycles
-``top_host_phase``                 10 (11), 10 (11),      1,930 each          19 cycles
-                                   4 (12)
-=================================  =====================  ==================  ============
+===============================  =====================  =====================  ==================
+Test (``make test``)             Frames past queues     Admissions timed of    Latest admission
+                                 (bound) per port       frames received        per port (cycles)
+===============================  =====================  =====================  ==================
+``top_lan_to_interlink``         0 (8), 0 (8), 7 (9)    220/220, 220/220, 0/0  17, 17, 0
+``top_line_rate``                7 (8), 7 (8), 3 (9)    1,000/1,000 each       17, 19, 19
+``top_oversubscribed``           7 (8), 7 (8), 0 (9)    0/0, 0/0,              0, 0, 15
+                                                        3,000/3,000
+``top_host_phase``               10 (11), 10 (11),      2,090/2,090 each       18, 18, 19
+                                 3 (12)
+``top_hsr_san``                  6 (8), 6 (8), 4 (9)    202/202, 200/200,      20, 21, 19
+                                                        129/129
+``top_hsr_port_load``            7 (8), 7 (8), 4 (9)    1,503/1,503 each       20, 23, 20
+``top_coupling_port_load``       3 (8), 3 (8), 7 (9)    1,503/1,503 each       21, 24, 17
+``top_coupling``                 6 (8), 6 (8), 5 (9)    394/394, 314/314,      19, 21, 20
+                                                        174/174
+``top_hsr_ring_break``           6 (8), 6 (8), 6 (9)    1,226/1,226,           21, 23, 18
+                                                        1,183/1,183, 309/309
+``top_hsr_errors``               3 (8), 3 (8), 1 (9)    12/18, 15/15, 2/2      17, 21, 12
+===============================  =====================  =====================  ==================
 
 Cover points
 ------------
@@ -1340,9 +1355,10 @@ The HSR modes add these items.
   ``top_coupling_port_load`` run all three receive ports back to back for
   1,500 frames with no overflow, and ``tables_decide_hsr_line_rate`` shows
   the rate at the unit.
-- ``a_admission_latency`` times no admission in the HSR modes (the top
-  checker reports the matching given up on every port), so the 96-cycle
-  admission bound is unchecked there. The cause has not been traced.
+- A port under continuous load never has the quiet time that restarts the
+  admission matching after a mode change, a disable or a reset, so frames
+  of such stretches are not timed (6 of 18 on ring port A in
+  ``top_hsr_errors``).
 - No top-level test runs ring pass-through at line rate beside port 2 at
   line rate, because that oversubscribes a ring port and the model has no
   account of refused ring copies.
