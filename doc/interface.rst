@@ -1572,14 +1572,15 @@ takes these cases too:
 An entry is marked PRP-side when a frame that learns or refreshes it is a
 port 2 frame with a valid trailer, or a ring frame whose net identifier
 equals ``PRP_NET_ID``. For a supervision frame that names a DAN, the named
-node's entry is the one marked. The mark stays for the life of the entry, and a later frame with
-another net identifier does not clear it. We keep it because a unicast to a
-PRP node that is held back by both RedBoxes is lost, while one wrongly given
-to port 2 only costs bandwidth. An entry created by any other ring frame is a
-ring node. A node entry written through table access is marked PRP-side,
-because software can neither see nor set the mark. An entry removed by an
-error, by aging or by table access starts afresh when it is relearned, and
-takes the mark from the frame that relearns it.
+node's entry is the one marked. The mark stays for the life of the entry,
+and a later frame with another net identifier does not clear it. We keep it
+because a unicast to a PRP node that is held back by both RedBoxes is lost,
+while one wrongly given to port 2 only costs bandwidth. An entry created by
+any other ring frame is a ring node. A node entry written through table
+access is marked PRP-side, because software can neither see nor set the
+mark. An entry removed by an error, by aging or by table access starts
+afresh when it is relearned, and takes the mark from the frame that relearns
+it.
 
 In the coupling modes a ring frame whose net identifier equals
 ``PRP_NET_ID`` is never given to port 2, because the partner RedBox brought
