@@ -1830,6 +1830,8 @@ module bnl_tb;
       "top_coupling": test_coupling();
       "top_coupling_lengths": test_coupling_lengths();
       "top_coupling_partner_down": test_coupling_partner_down();
+      "top_hsr_ring_faults": test_hsr_ring_faults(hsr_mode_plusarg());
+      "top_hsr_drop_full": test_hsr_drop_full(hsr_mode_plusarg());
       default: groups_passed++;
     endcase
     end_group();

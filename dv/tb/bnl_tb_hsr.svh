@@ -1324,4 +1324,180 @@ task automatic test_hsr_supervision();
                  });
 endtask
 
+// MODE OF A TEST RUN IN EVERY HSR MODE
+function automatic box_mode_e hsr_mode_plusarg();
+  string name;
+  if (!$value$plusargs("box_mode=%s", name)) name = "hsr_san";
+  case (name)
+    "hsr_san": return MODE_HSR_SAN;
+    "hsr_prp_a": return MODE_HSR_PRP_A;
+    "hsr_prp_b": return MODE_HSR_PRP_B;
+    default: tb_fail($sformatf("+box_mode=%s is none of hsr_san, hsr_prp_a, hsr_prp_b", name));
+  endcase
+  return MODE_HSR_SAN;
+endfunction
+
+// Each frame reached the host exactly once.
+function automatic void hsr_once_at_host(logic [63:0] keys[$], string what);
+  int wrong;
+  wrong = 0;
+  foreach (keys[i]) begin
+    if (!model.expected[PortHost].exists(keys[i]) || model.expected[PortHost][keys[i]].got != 1)
+      wrong++;
+  end
+  if (wrong != 0) begin
+    tb_fail($sformatf(
+            "%s: %0d of %0d frames reached the host other than once", what, wrong, keys.size()));
+  end
+endfunction
+
+// No frame left on a ring port or port 2 since the counts were taken.
+function automatic void hsr_nothing_out(int sent[3], string what);
+  for (int p = 0; p < 3; p++) begin
+    if (model.frames_out[p] != sent[p]) begin
+      tb_fail($sformatf("%s: port %0d sent %0d frames", what, p, model.frames_out[p] - sent[p]));
+    end
+  end
+endfunction
+
+// RING FAULTS IN EVERY HSR MODE
+// Untagged frames and tags of the wrong size on each ring port reach the
+// host as they arrived when they are sent to BOX_MAC, and go nowhere else. A node that stops
+// removing its own group frames brings each copy back to the port it first
+// arrived on, where it is stopped as a repeat.
+task automatic test_hsr_ring_faults(box_mode_e mode);
+  longint unsigned start_a;
+  longint unsigned start_b;
+  longint unsigned start_value;
+  logic [63:0] host_keys[$];
+  logic [63:0] group_keys[$];
+  int out_before[3];
+  hsr_mode(mode, 1, 3);
+
+  step("untagged ring frames");
+  read_box(MIB_RING_UNTAGGED_A, start_a);
+  read_box(MIB_RING_UNTAGGED_B, start_b);
+  for (int p = 0; p < 3; p++) out_before[p] = model.frames_out[p];
+  for (int i = 0; i < 12; i++) begin
+    byte_q_t stored;
+    mac_t dst;
+    case (i % 4)
+      0: dst = BoxMac;
+      1: dst = Broadcast;
+      2: dst = ring.node_mac((i + 1) % 3);
+      default: dst = san_mac(0);
+    endcase
+    stored = hsr_node_frame(i % 3, random_length(64, 600), i % 3, dst);
+    if (dst == BoxMac) host_keys.push_back(model.key(pad60(stored)));
+    ring.node_send_raw(i % 3, pad60(stored), i < 8 ? TowardA : TowardB);
+    #(200.0);
+  end
+  drain();
+  hsr_expect_mib(box_counter(MIB_RING_UNTAGGED_A), start_a, 8, 8, "untagged frames on port A");
+  hsr_expect_mib(box_counter(MIB_RING_UNTAGGED_B), start_b, 4, 4, "untagged frames on port B");
+  hsr_once_at_host(host_keys, "untagged frames to BOX_MAC");
+  hsr_nothing_out(out_before, "untagged ring frames");
+
+  step("tag size mismatch");
+  read_box(MIB_TAG_SIZE_MISMATCH, start_value);
+  read_box(MIB_RING_UNTAGGED_A, start_a);
+  read_box(MIB_RING_UNTAGGED_B, start_b);
+  host_keys.delete();
+  for (int p = 0; p < 3; p++) out_before[p] = model.frames_out[p];
+  for (int i = 0; i < 8; i++) begin
+    byte_q_t stored;
+    byte_q_t ring_copy;
+    int offset;
+    stored = hsr_node_frame(i % 3, random_length(70, 600), i % 3, i % 2 ? BoxMac : Broadcast);
+    ring_copy = add_hsr_tag(stored, 4'h0, 16'(900 + i));
+    offset = hsr_offset(ring_copy);
+    ring_copy[offset+3] = ring_copy[offset+3] + (i % 4 < 2 ? 8'd1 : 8'hFF);
+    if (i % 2) host_keys.push_back(model.key(pad60(ring_copy)));
+    ring.node_send_raw(i % 3, ring_copy, i < 4 ? TowardA : TowardB);
+    #(200.0);
+  end
+  drain();
+  hsr_expect_mib(box_counter(MIB_TAG_SIZE_MISMATCH), start_value, 8, 8, "tag size mismatches");
+  hsr_expect_mib(box_counter(MIB_RING_UNTAGGED_A), start_a, 0, 0, "mismatches on port A");
+  hsr_expect_mib(box_counter(MIB_RING_UNTAGGED_B), start_b, 0, 0, "mismatches on port B");
+  hsr_once_at_host(host_keys, "mismatched frames to BOX_MAC");
+  hsr_nothing_out(out_before, "frames with a tag size mismatch");
+
+  // Node 0 passes its own frames on, so every copy makes a second lap and
+  // meets the entry that its first arrival on the same port inserted.
+  step("node 0 stops removing its group frames");
+  read_box(MIB_RING_REPEAT_A, start_a);
+  read_box(MIB_RING_REPEAT_B, start_b);
+  ring.removes_own[0] = 0;
+  for (int i = 0; i < 10; i++) begin
+    byte_q_t stored;
+    stored = hsr_node_frame(0, random_length(64, 400), i % 3, i % 2 ? Broadcast : HsrMulticast);
+    group_keys.push_back(model.key(pad60(stored)));
+    void'(ring.node_send(0, stored));
+    #(300.0);
+  end
+  drain();
+  ring.removes_own[0] = 1;
+  hsr_expect_mib(box_counter(MIB_RING_REPEAT_A), start_a, 10, 10, "repeats on port A");
+  hsr_expect_mib(box_counter(MIB_RING_REPEAT_B), start_b, 10, 10, "repeats on port B");
+  hsr_once_at_interlink(group_keys, "group frames of the node that stopped removing");
+endtask
+
+// FULL DROP TABLE IN EVERY HSR MODE
+// Through unicasts between nodes 0 and 2 pass the box once each, so each
+// inserts one entry. With RING_HOLD at its maximum every replacement is
+// younger than it and counted. No entry expires or is removed during the
+// run, so at least the inserts beyond the table size replace an entry.
+// After a pause longer than one tick, RING_HOLD at one tick counts none of
+// the entries then replaced.
+task automatic hsr_through_inserts(int count);
+  for (int i = 0; i < count; i++) begin
+    if (i % 2 == 0) void'(ring.node_send(0, hsr_node_frame(0, 64, 0, ring.node_mac(2))));
+    else void'(ring.node_send(2, hsr_node_frame(2, 64, 0, ring.node_mac(0))));
+    #(100.0);
+  end
+  drain();
+endtask
+
+task automatic test_hsr_drop_full(box_mode_e mode);
+  int beyond;
+  int inserts;
+  longint unsigned start_value;
+  logic [15:0] first_seq;
+  logic [127:0] entry;
+  bit found;
+  beyond  = 256;
+  inserts = DropEntries + beyond;
+  hsr_mode(mode, 1, 3);
+  hsr_write(RegRingHold, 32'hFFFF);
+  hsr_commit_expect(0);
+  clear_irqs();
+  first_seq = ring.node_seq[0];
+  read_box(MIB_DROP_EVICTIONS, start_value);
+
+  step($sformatf("%0d inserts with RING_HOLD at its maximum", inserts));
+  hsr_through_inserts(inserts);
+  hsr_expect_mib(box_counter(MIB_DROP_EVICTIONS), start_value, beyond, inserts,
+                 "replacements younger than RING_HOLD");
+  expect_irq(IRQ_DROP_EVICTION, 1, "replacements younger than RING_HOLD");
+  table_search(TABLE_DROP, {56'd0, 8'd0, ring.node_seq[0] - 16'd1, ring.node_mac(0)}, found, entry);
+  if (!found) tb_fail("the last drop entry of the run is not found");
+
+  step("pause over one tick, then RING_HOLD at one tick");
+  #(70000.0);
+  hsr_write(RegRingHold, 32'd1);
+  hsr_commit_expect(0);
+  clear_irqs();
+  read_box(MIB_DROP_EVICTIONS, start_value);
+  hsr_through_inserts(beyond);
+  hsr_expect_mib(box_counter(MIB_DROP_EVICTIONS), start_value, 0, 0,
+                 "replacements older than RING_HOLD");
+  expect_irq(IRQ_DROP_EVICTION, 0, "replacements older than RING_HOLD");
+
+  // The table was full, so these inserts replaced entries. The first entry
+  // of the run is the oldest, which makes it the likeliest victim.
+  table_search(TABLE_DROP, {56'd0, 8'd0, first_seq, ring.node_mac(0)}, found, entry);
+  if (found) tb_fail("the first drop entry of the run is still there: no replacement seen");
+endtask
+
 /* verilator lint_on UNUSEDSIGNAL */
