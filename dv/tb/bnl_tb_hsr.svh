@@ -1447,21 +1447,59 @@ endtask
 // Through unicasts between nodes 0 and 2 pass the box once each, so each
 // inserts one entry. With RING_HOLD at its maximum every replacement is
 // younger than it and counted. No entry expires or is removed during the
-// run, so at least the inserts beyond the table size replace an entry.
+// run, so at least the inserts beyond the table size replace an entry, and
+// exactly those that left no new valid entry.
 // After a pause longer than one tick, RING_HOLD at one tick counts none of
 // the entries then replaced.
-task automatic hsr_through_inserts(int count);
+task automatic hsr_through_inserts(int count, bit coupling);
+  logic [63:0] keys[2][$];
+  int missed;
   for (int i = 0; i < count; i++) begin
-    if (i % 2 == 0) void'(ring.node_send(0, hsr_node_frame(0, 64, 0, ring.node_mac(2))));
-    else void'(ring.node_send(2, hsr_node_frame(2, 64, 0, ring.node_mac(0))));
+    byte_q_t stored;
+    int node;
+    node   = i % 2 == 0 ? 0 : 2;
+    stored = hsr_node_frame(node, 64, 0, ring.node_mac(2 - node));
+    keys[node/2].push_back(model.key(pad60(stored)));
+    void'(ring.node_send(node, stored));
     #(100.0);
   end
   drain();
+
+  // each unicast reached its node, and port 2 in the coupling modes
+  missed = 0;
+  for (int side = 0; side < 2; side++) begin
+    for (int i = 0; i < keys[side].size(); i++) begin
+      if (!ring.got_by_node[2-2*side].exists(keys[side][i])) missed++;
+    end
+    if (coupling) hsr_once_at_interlink(keys[side], "through unicasts");
+  end
+  if (missed != 0)
+    tb_fail($sformatf("%0d of %0d through unicasts never reached their node", missed, count));
+endtask
+
+// Valid drop entries, read by index.
+task automatic hsr_live_drop_entries(output int live);
+  logic [31:0] value;
+  int tries;
+  live = 0;
+  for (int index = 0; index < DropEntries; index++) begin
+    reg_write(RegTableIndex, 32'(index));
+    reg_write(RegTableControl, 32'h100 | 32'(TABLE_DROP << 2) | 32'(TABLE_OP_READ));
+    tries = 0;
+    do begin
+      reg_read(RegTableControl, value);
+      tries++;
+    end while (value[8] && tries < 400);
+    if (value[8] || !value[9]) tb_fail($sformatf("drop entry %0d: read never finished", index));
+    if (value[11]) tb_fail($sformatf("drop entry %0d read as uncorrectable", index));
+    live += int'(value[10]);
+  end
 endtask
 
 task automatic test_hsr_drop_full(box_mode_e mode);
   int beyond;
   int inserts;
+  int live;
   longint unsigned start_value;
   logic [15:0] first_seq;
   logic [127:0] entry;
@@ -1476,9 +1514,15 @@ task automatic test_hsr_drop_full(box_mode_e mode);
   read_box(MIB_DROP_EVICTIONS, start_value);
 
   step($sformatf("%0d inserts with RING_HOLD at its maximum", inserts));
-  hsr_through_inserts(inserts);
+  hsr_through_inserts(inserts, mode_is_coupling(mode));
   hsr_expect_mib(box_counter(MIB_DROP_EVICTIONS), start_value, beyond, inserts,
                  "replacements younger than RING_HOLD");
+
+  // an insert that found no free way replaced an entry, which was counted
+  hsr_live_drop_entries(live);
+  $display("BNL_INFO %0d inserts left %0d valid drop entries of %0d", inserts, live, DropEntries);
+  hsr_expect_mib(box_counter(MIB_DROP_EVICTIONS), start_value, inserts - live, inserts - live,
+                 "replacements younger than RING_HOLD, against the valid entries");
   expect_irq(IRQ_DROP_EVICTION, 1, "replacements younger than RING_HOLD");
   table_search(TABLE_DROP, {56'd0, 8'd0, ring.node_seq[0] - 16'd1, ring.node_mac(0)}, found, entry);
   if (!found) tb_fail("the last drop entry of the run is not found");
@@ -1489,7 +1533,7 @@ task automatic test_hsr_drop_full(box_mode_e mode);
   hsr_commit_expect(0);
   clear_irqs();
   read_box(MIB_DROP_EVICTIONS, start_value);
-  hsr_through_inserts(beyond);
+  hsr_through_inserts(beyond, mode_is_coupling(mode));
   hsr_expect_mib(box_counter(MIB_DROP_EVICTIONS), start_value, 0, 0,
                  "replacements older than RING_HOLD");
   expect_irq(IRQ_DROP_EVICTION, 0, "replacements older than RING_HOLD");

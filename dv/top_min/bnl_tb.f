@@ -8,3 +8,5 @@ dv/tb/bnl_axil_master.sv
 dv/tb/bnl_axis_source.sv
 dv/tb/bnl_axis_sink.sv
 dv/tb/bnl_tb.sv
+dv/tb/bnl_tb_cover.sv
+dv/tb/bnl_tb_cover_bind.sv
