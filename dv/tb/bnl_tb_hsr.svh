@@ -1451,9 +1451,10 @@ endtask
 // exactly those that left no new valid entry.
 // After a pause longer than one tick, RING_HOLD at one tick counts none of
 // the entries then replaced.
-task automatic hsr_through_inserts(int count, bit coupling);
+task automatic hsr_through_inserts(int count);
   logic [63:0] keys[2][$];
   int missed;
+  int repeated;
   for (int i = 0; i < count; i++) begin
     byte_q_t stored;
     int node;
@@ -1465,16 +1466,23 @@ task automatic hsr_through_inserts(int count, bit coupling);
   end
   drain();
 
-  // each unicast reached its node, and port 2 in the coupling modes
-  missed = 0;
+  // Each unicast reached its node, and port 2 at most once, since it passed
+  // the box once. Whether port 2 takes it at all is left to the model.
+  missed   = 0;
+  repeated = 0;
   for (int side = 0; side < 2; side++) begin
     for (int i = 0; i < keys[side].size(); i++) begin
       if (!ring.got_by_node[2-2*side].exists(keys[side][i])) missed++;
+      if (model.expected[PortInterlink].exists(
+              keys[side][i]
+          ) && model.expected[PortInterlink][keys[side][i]].got > 1)
+        repeated++;
     end
-    if (coupling) hsr_once_at_interlink(keys[side], "through unicasts");
   end
   if (missed != 0)
     tb_fail($sformatf("%0d of %0d through unicasts never reached their node", missed, count));
+  if (repeated != 0)
+    tb_fail($sformatf("%0d of %0d through unicasts reached port 2 twice", repeated, count));
 endtask
 
 // Valid drop entries, read by index.
@@ -1514,7 +1522,7 @@ task automatic test_hsr_drop_full(box_mode_e mode);
   read_box(MIB_DROP_EVICTIONS, start_value);
 
   step($sformatf("%0d inserts with RING_HOLD at its maximum", inserts));
-  hsr_through_inserts(inserts, mode_is_coupling(mode));
+  hsr_through_inserts(inserts);
   hsr_expect_mib(box_counter(MIB_DROP_EVICTIONS), start_value, beyond, inserts,
                  "replacements younger than RING_HOLD");
 
@@ -1533,7 +1541,7 @@ task automatic test_hsr_drop_full(box_mode_e mode);
   hsr_commit_expect(0);
   clear_irqs();
   read_box(MIB_DROP_EVICTIONS, start_value);
-  hsr_through_inserts(beyond, mode_is_coupling(mode));
+  hsr_through_inserts(beyond);
   hsr_expect_mib(box_counter(MIB_DROP_EVICTIONS), start_value, 0, 0,
                  "replacements older than RING_HOLD");
   expect_irq(IRQ_DROP_EVICTION, 0, "replacements older than RING_HOLD");
