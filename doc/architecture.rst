@@ -383,6 +383,13 @@ one 17-bit add or compare chain and a few multiplexers. Because the node table's
 every operation on one entry, two copies of a frame see the node state in
 arrival order, whatever their spacing.
 
+A kept frame is stored as the highest number when there is none, so the
+entry needs no valid bit for it. One of the two bits this frees holds the
+PRP-side mark of the coupling modes, and the other is stored as zero. The
+node word thus keeps its 182 data bits and its 256-bit code word. The first
+stage compares each kept frame with the highest beside the other
+distances.
+
 All three tables use one hashed-table engine. It has four banks, each
 4-way set associative in its own single-port RAM, addressed by its own H3
 hash of the key (a constant matrix table). A lookup reads the candidate set
@@ -617,8 +624,15 @@ can register it once where it enters.
        limit
    * - Management
      - ``BOX_MODE``, ``PRP_NET_ID`` and ``RING_HOLD``, the commit rule with
-       its refused status and interrupt, the eight new box counters, and the
-       mode registers kept through a core reset alone
+       its refused status and interrupt, the mode commit held until the box
+       has drained, the eight new box counters, and the mode registers kept
+       through a core reset alone
+   * - Top level and management
+     - One registered busy flag gathers the valids of the port FIFOs, the
+       supervision source, the port readers and the host egress. The
+       management block adds the host input stage and the allocated cell
+       count, and holds the host stream between packets while a mode commit
+       waits
 
 Ring records in the decision pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -634,7 +648,9 @@ the proxy table. The frame slot issues four slots after its probe, so that
 the probe's proxy answer is known before the frame's node write-back, which
 is squashed for an own frame. The probe answers are held in registers until
 the stage that takes them, and the next probe cannot issue before the frame
-slot, so the two answers of one record are never mixed with another's.
+slot, so the two answers of one record are never mixed with another's. The
+node answer is registered as one bit, a hit on a ring node, with the
+PRP-side mark masked in at the result register in the coupling modes alone.
 
 The slots between a probe and its frame carry no record, because the
 pipeline keeps its single waiting token and its order. Scrubs can use

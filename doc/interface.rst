@@ -449,7 +449,8 @@ rest of the box does with host frames.
 - A frame that finds no free cell is counted in ``MIB_NO_BUFFER`` of port 3.
 - ``s_axis_tready`` may be low for any number of cycles, while the XGMII
   ports use the ingress word cycles or while the host channel is held (see
-  `Ingress service`_).
+  `Ingress service`_), and between packets while a mode commit is held (see
+  `Modes and commit`_).
 - Frames to the host are padded to at least 60 bytes and carry no FCS. A
   frame from a LAN has its valid trailer removed, and ``tuser`` tells that it
   had one.
@@ -535,8 +536,10 @@ here.
   dropped and counted in ``MIB_RX_DISABLED``.
 - Changing ``SEQ_WINDOW`` or a forget time rewrites no table entry. The new
   value applies to the lookups that follow.
-- A commit that changes ``BOX_MODE`` or ``PRP_NET_ID`` is carried out or
-  refused as a whole by the rule under `Modes and commit`_.
+- A commit that changes ``BOX_MODE`` or ``PRP_NET_ID`` is carried out,
+  held or refused as a whole by the rule under `Modes and commit`_. A held
+  mode commit is carried out only once no frame of ports 0 to 2 or the host
+  is inside the box, so every frame is handled in one mode from end to end.
 
 Frame formats
 -------------
@@ -1300,7 +1303,8 @@ The supervision rounds and silence timers also follow these rules:
 - A ``SUP_INTERVAL`` of 0 or 1 starts a round at every tick.
 - A round that falls due while the previous one is still sending waits for
   it to finish.
-- No round starts while the links of both LANs are down.
+- No round starts while the links of both LANs are down. The coupling modes
+  are the exception given under `Supervision on the ring`_.
 - Supervision frames share the host's ingress channel, taking turns with host
   frames frame by frame, so a host frame that is never ended also holds back
   the supervision frames.
@@ -1375,6 +1379,43 @@ refused, and so is a commit that would make a coupling mode active with
 The rule looks at the active port enables, so a commit that clears them and
 changes the mode at once is refused while the ports are enabled. Software
 commits the disabled ports first, then the mode, then enables the ports again.
+
+A mode commit that passes the rule is held until the box has drained. It is
+carried out in the first cycle in which the box has been idle for 512
+consecutive core cycles (0.89 us) with bits 0 to 2 of the active
+``PORT_ENABLE`` clear. The box is idle in a cycle when none of these holds:
+
+- a word waits in the receive FIFO of port 0, 1 or 2, or in the transmit
+  FIFO of any port,
+- a host packet is open on ``s_axis`` or waits in the host input stage,
+- a supervision frame is being written,
+- a buffer cell is allocated (every frame between the line writer and the
+  reader of its last word holds one),
+- a port reader offers a word to the editor, or the editor offers one to a
+  port or to the host output stage.
+
+The idle time covers the frames that a MAC began to receive before the
+disable reached it, because such a frame reaches the core well within it.
+While the commit is held:
+
+- ``STATUS.commit_pending`` and ``STATUS.commit_waiting`` are set, and
+  nothing of the shadow is active yet.
+- ``s_axis_tready`` is low between packets, so a host sender sees the stream
+  stall at its next packet boundary. A packet already open on the pins is
+  taken to its end first. The held packets enter after the commit and are
+  handled in the new mode.
+- The rule is applied again in every cycle to the shadow as it stands. A
+  register written during the wait is therefore taken along when the commit
+  is carried out, a commit whose shadow holds the active mode is carried out
+  at once and ends the wait, and a shadow that breaks the rule ends the wait
+  as a refused commit.
+- A core reset ends the wait. The active mode is kept, as for every core
+  reset.
+
+The wait has no time limit. A box that never drains, for example because the
+host keeps ``m_axis_tready`` low with frames queued for it, keeps the commit
+held, the host stream stalled and ``STATUS.commit_waiting`` set until the box
+drains, software commits the active mode again, or the core is reset.
 
 A commit that changes ``BOX_MODE`` clears the node table and the drop table.
 Every set of both tables reads as empty for the records that follow, as after
@@ -1555,22 +1596,37 @@ these:
 - an individual address other than ``BOX_MAC`` that neither the node table
   nor the proxy table holds
 
-A unicast to a node in the node table passes the box on its way between two
-ring nodes. In HSR-SAN mode it is not given to port 2, and is counted in
-``MIB_THROUGH_UNICAST``.
+A unicast to a ring node in the node table passes the box on its way
+between two ring nodes. It is not given to port 2, and its first copy is
+counted in ``MIB_THROUGH_UNICAST``. It is still passed on round the ring,
+and the host takes it as before. In HSR-SAN mode every node in the node
+table is a ring node.
 
-In the coupling modes port 2 takes every first copy whose destination is not
-``BOX_MAC``, including unicasts to nodes in the node table. A PRP node that
-has sent is learned there too, from its ring copies through the partner
-RedBox, and an entry does not tell a PRP node from a ring node. Holding such
-a unicast back would lose it, because the partner RedBox holds it back from
-its own LAN by the same rule. The cost is that unicasts between two ring
-nodes also reach port 2 in the coupling modes, and at high rates they can
-fill its class queues so that other frames to port 2 are refused.
+In the coupling modes the node table also holds the PRP nodes that have
+sent, learned from port 2 and from their ring copies through the partner
+RedBox. Each node entry carries a PRP-side mark for them, so that port 2
+takes these cases too:
+
+- a unicast to a PRP-side node
+- a unicast to a node that neither table holds, as in HSR-SAN mode
+
+An entry is marked PRP-side when a frame that learns or refreshes it is a
+port 2 frame with a valid trailer, or a ring frame whose net identifier
+equals ``PRP_NET_ID``. For a supervision frame that names a DAN, the named
+node's entry is the one marked. The mark stays for the life of the entry, and a later frame with
+another net identifier does not clear it. We keep it because a unicast to a
+PRP node that is held back by both RedBoxes is lost, while one wrongly given
+to port 2 only costs bandwidth. An entry created by any other ring frame is a
+ring node. A node entry written through table access is marked PRP-side,
+because software can neither see nor set the mark. An entry removed by an
+error, by aging or by table access starts afresh when it is relearned, and
+takes the mark from the frame that relearns it.
 
 In the coupling modes a ring frame whose net identifier equals
 ``PRP_NET_ID`` is never given to port 2, because the partner RedBox brought
-it in and the PRP nodes already have it from their other LAN.
+it in and the PRP nodes already have it from their other LAN. Such a frame
+is not counted as a through unicast, even when its destination is a ring
+node.
 
 PTP event frames behind a tag are exempt from the delivery discard. A copy
 from the other direction is delivered to port 2 and the host like a first
@@ -1802,9 +1858,18 @@ port 2.
 A tagged supervision frame from a ring port is learned from both copies. A
 TLV1 of type 20, 21 or 23 marks the node with the TLV1 MAC a DAN and
 refreshes its last-seen time on the receiving ring port. The silence timers
-of LAN A and LAN B watch ring ports A and B, and no round starts while the
-links of both ring ports are down. Port 2 has no silence timer in any mode,
-and the supervision engine learns nothing from the frames of port 2.
+of LAN A and LAN B watch ring ports A and B. Port 2 has no silence timer in
+any mode, and the supervision engine learns nothing from the frames of port 2.
+
+In HSR-SAN mode no round starts while the links of both ring ports are down.
+In the coupling modes a round also starts while port 2 alone has its link
+up, because the PRP nodes on port 2 must keep seeing the box's PRP
+supervision frame whatever the ring does. Such a round builds that frame
+alone and reads no proxy entry. Nothing is built for the ring ports, so
+neither their admission drop counters nor ``MIB_SUP_TX`` count frames for
+them, and ``SupSequenceNumber`` advances by one per round. The frame takes
+the next number of the box counter for its trailer, as in any round. A ring
+link that comes up during the round gets its frames from the next round on.
 
 PTP on the ring
 ~~~~~~~~~~~~~~~
@@ -1872,10 +1937,11 @@ the ring port the frame arrived on.
 - ``MIB_RING_REPEAT_A`` and ``_B`` count ring frames that hit an entry whose
   mask already holds the receiving port.
 - ``MIB_THROUGH_UNICAST`` counts the unicasts that the node table holds
-  back from port 2. In HSR-SAN mode that is the first copy of each ring
-  unicast whose destination is in the node table and not in the proxy
-  table, once per frame. In the coupling modes no unicast is held back by
-  the node table, so the counter stays at 0.
+  back from port 2. That is the first copy of each ring unicast whose
+  destination is a ring node in the node table and not in the proxy table,
+  once per frame. A frame whose net identifier equals ``PRP_NET_ID`` is not
+  counted, because its net identifier keeps it off port 2 whatever its
+  destination.
 - ``MIB_RING_UNTAGGED_A`` and ``_B`` count ring frames without a tag, and
   ``MIB_TAG_SIZE_MISMATCH`` counts those with a tag size mismatch instead.
   A frame dropped by the ring length rule is counted in ``MIB_RX_OVERSIZE``
@@ -1984,9 +2050,10 @@ and are ignored on a write.
 A valid drop entry written with an empty arrival mask counts, for a copy from
 any port, as an entry that lacks that port.
 
-The window base, the resynchronization runs and the kept frames of a node
-are not visible to software. A software write of a node entry sets the
-window base to *h*, with no run open and no frame kept.
+The window base, the resynchronization runs, the kept frames and the
+PRP-side mark of a node are not visible to software. A software write of a
+node entry sets the window base to *h*, with no run open and no frame kept,
+and marks the node PRP-side.
 
 Requests that meet
 ------------------

@@ -264,7 +264,12 @@ Test                                    Covers        Checks
 ``editor_MODE_port_rate``               H             The same with ready at the port rate, no ready cycle without a word.
 ``sup_modes``                           R5, H         Frames of every box mode against those built from the mode and
                                                       proxy table at each round start, mode switches in mid-round, no
-                                                      round while both ring links are down, a silent ring port.
+                                                      HSR-SAN round while both ring links are down, a silent ring port.
+                                                      In each coupling mode with both ring links down and port 2 up,
+                                                      the PRP frame alone at the programmed interval, and no round once
+                                                      port 2 is down too.
+``sup_port2_ring_down``                 R5, H         The ring-down steps of ``sup_modes`` alone, output ready in 50% of
+                                                      cycles.
 ``sup_modes_stalls``                    R5, H         The same with the proxy table ready in 25% of cycles, the output in
                                                       20%, and 12 proxy entries.
 ``sup_modes_full_speed``                R5, H         The same with ready every cycle and a tick every 16 cycles.
@@ -407,6 +412,21 @@ Test                                    Covers        Checks
                                                       ``PRP_NET_ID`` alone and for a coupling mode with net identifier
                                                       0, tables cleared and the proxy entry kept at a mode change, PRP
                                                       to HSR-SAN to HSR-PRP-A to PRP with traffic in each.
+``top_hsr_mode_in_flight``              H             PRP frames for the host held inside by a stalled host while ports
+                                                      0 to 2 are stopped and HSR-SAN is committed. The commit waits
+                                                      (``STATUS.commit_waiting``), the host stream takes no beat during
+                                                      the wait, the six frames reach the host as the model decided them
+                                                      in PRP mode, and HSR-SAN traffic follows once the ports are
+                                                      enabled again.
+``top_hsr_port_load``                   R1, H         HSR-SAN, 1,500 64-byte tagged ring frames on each ring port and
+                                                      1,500 64-byte SAN frames on port 2, all three back to back at
+                                                      once. ``MIB_RX_OVERFLOW`` stays 0 on ports 0 to 2, nothing is
+                                                      refused, the model accounts for every frame.
+``top_coupling_port_load``              R1, H         The same in HSR-PRP-A with trailered PRP frames on port 2.
+``top_coupling_host_refusal``           H, HR-4       HSR-PRP-A. The host refuses the port 2 copies of 12 PRP
+                                                      broadcasts (thresholds 0) and then takes each partner ring copy
+                                                      once. With its stream held it takes the port 2 copies once and
+                                                      never a ring copy.
 ``top_hsr_through_unicast``             HR-1          Two ring nodes exchange 2,000 unicasts at 6 Gb/s each way beside
                                                       SAN traffic. ``MIB_THROUGH_UNICAST`` rises by 2,000 and port 2
                                                       refuses nothing.
@@ -428,8 +448,21 @@ Test                                    Covers        Checks
                                                       frame at port 2 once.
 ``top_coupling``                        H             HSR-PRP-A and HSR-PRP-B with the partner, PRP DANs and SANs, ring
                                                       nodes and the host, the captures checked per mode. Each of 40 ring
-                                                      unicasts to PRP nodes reaches port 2 once, and the partner's ring
-                                                      copies count no through unicast.
+                                                      unicasts to PRP nodes reaches port 2 once.
+``top_coupling_through_unicast``        HR-1, HR-6    Both coupling modes. Ring nodes 0 and 2 exchange 1,000 unicasts
+                                                      each way at 6 Gb/s beside PRP and SAN traffic on port 2. One PRP
+                                                      node is learned from port 2 only, one from the partner's ring
+                                                      copies only, one from both, and a later ring frame of net
+                                                      identifier 0 leaves its mark. ``MIB_THROUGH_UNICAST`` rises by the
+                                                      through unicasts, port 2 refuses nothing and receives none of
+                                                      them, and each ring unicast to a PRP node or SAN leaves on port 2
+                                                      once. Its list entry ``_line_rate`` sends the unicasts at line
+                                                      rate.
+``top_coupling_sup_ring_down``          H, R5         HSR-PRP-A with both ring links faulted. The box's PRP supervision
+                                                      frames leave port 2 every ``SUP_INTERVAL`` with trailer LAN A and
+                                                      consecutive trailer and supervision sequence numbers, nothing
+                                                      leaves the ring ports, no admission drop there, ``MIB_SUP_TX``,
+                                                      the model and tshark agree.
 ``top_hsr_latency``                     H, T3         16 unloaded 64-byte frames from ring port A to ring port B, last
                                                       word in to first word out, against 96 port cycles.
 ``top_hsr_ptp``                         H, T4         24 Sync frames from ring nodes under load, each passed-on copy's
@@ -576,8 +609,9 @@ own.
    * - Each ring outcome in each HSR mode (miss, join, repeat, own frame by
        ``BOX_MAC`` and by the proxy table, untagged, size mismatch, counted
        eviction, a live entry replaced past ``RING_HOLD``), and a through
-       unicast held back in HSR-SAN, the only mode that holds one back
-     - ``cg_hsr_ring``, ``c_through_unicast_hsr_san``
+       unicast held back in each HSR mode
+     - ``cg_hsr_ring``, ``c_through_unicast_hsr_san``,
+       ``c_through_unicast_hsr_prp_a``, ``c_through_unicast_hsr_prp_b``
    * - In both coupling modes an own frame by PathId, a port 2 miss, a port
        2 copy joining an entry, a ring copy joining an entry that holds bit
        2, an entry with all three bits
@@ -790,6 +824,9 @@ Results
 Each figure below was printed by its test in a ``make test`` run of the tree
 before the HSR modes. In ``make test`` on this tree (275 tests pass, and
 ``top_seq_restart`` fails as listed) ``top_latency`` prints 34 port cycles,
+because the worst of its 16 frames waited a few issue slots in the decision
+pipeline for a table scrub of the same set (the path of a frame without that
+wait is unchanged, and with the scrub held off both trees give 32),
 ``top_ptp_residence`` 1.490 ns and ``top_oversubscribed`` 506 and 505
 refusals. The latency, PTP, rate and gap budgets are in the architecture
 note.
@@ -1286,31 +1323,29 @@ without failing. Items marked (release) block the release.
 
 The HSR modes add these items.
 
-- Nine HSR tests also ran on two more seeds each. The two failures seen,
-  both on one seed, came from the insert of a trailered port 2 frame that the
-  host did not take, which the design has since changed to the rule of the
-  interface note, and those runs have not been repeated.
-  ``top_hsr_circulation``, ``top_coupling_lengths``, ``top_hsr_latency``,
-  ``top_hsr_ptp`` and ``top_hsr_supervision`` have run on the seed of their
-  list line only.
-- No top-level test has the host refuse the port 2 copy of a PRP frame,
-  which ``tables_decide_hsr_directed`` checks at the unit.
+- Every top-level HSR and coupling test (16) also passed on seeds 9101 and
+  9102 (``tools/run_tests.py --seed``), once each, on the tree before the
+  held mode commit.
 - ``top_min_hsr_ring`` failed once because tshark found all four of its pcaps
   damaged (runs of zero bytes inside records), and passed when run again
   alone. The cause, perhaps a second writer of the same file, was not found.
-- In the coupling modes port 2 takes every first copy of a ring unicast, so
-  through unicasts between two ring nodes reach port 2 and can oversubscribe
-  it (HR-6).
 - An insert replaces the oldest of its 16 candidates, not of the table, so
   the mean entry life bounds the round trip only on average and single
   entries go earlier.
 - At its reset value of 4 ticks, ``RING_HOLD`` counts evictions in a healthy
   ring at full load with 8,192 entries, because the mean entry life is close
   to it. ``top_hsr_circulation`` sets one tick.
-- The port FIFO bound is not shown for the HSR modes, because ring records
-  use the whole take rate that the bound assumes. No top-level test runs
-  both ring ports and port 2 at line rate with ``MIB_RX_OVERFLOW`` checked,
-  and ``tables_decide_hsr_line_rate`` shows the rate at the unit only.
+- The port FIFO bound is not proved for the HSR modes, because ring records
+  use the whole take rate that the bound assumes. ``top_hsr_port_load`` and
+  ``top_coupling_port_load`` run all three receive ports back to back for
+  1,500 frames with no overflow, and ``tables_decide_hsr_line_rate`` shows
+  the rate at the unit.
+- ``a_admission_latency`` times no admission in the HSR modes (the top
+  checker reports the matching given up on every port), so the 96-cycle
+  admission bound is unchecked there. The cause has not been traced.
+- No top-level test runs ring pass-through at line rate beside port 2 at
+  line rate, because that oversubscribes a ring port and the model has no
+  account of refused ring copies.
 - The worst PRP mix of ``tables_decide_host_burst`` has not been run with
   ring records beside it.
 - For a supervision frame behind a tag the node key is the TLV1 MAC and the
@@ -1320,18 +1355,9 @@ The HSR modes add these items.
 - An own frame found by the proxy probe still runs the node stage. On a node
   miss with a live victim it moves another node's learn time in that tick
   one tick later, which is harmless.
-- A record classified before a mode change but issued after it keeps the
-  old mode's classification. A frame from port 0, 1 or 2 that is still in
-  the box at a mode commit can be parsed, decided and forwarded under a mix
-  of the two modes. The register notes tell software to let such frames
-  leave first, and the hardware does not enforce it.
-- ``top_latency`` prints 34 port cycles on this tree, against 32 before the
-  HSR modes, and the two cycles have not been traced. The budget is 96.
-- The editor's shortest-frame assertion takes the mode of its context, not
-  of the frame, so a host frame in the editor across a mode change could
-  trip it.
-- In the coupling modes the box's PRP supervision frame on port 2 stops while
-  both ring links are down, even with port 2 up.
+- The quiet time of the held mode commit (512 core cycles) rests on the
+  stated latency of the enable crossing and the MAC receive path, not on a
+  measured bound.
 - The probe-slot run of the decision pipeline model leaves out coupling
   frames, table requests, proxy scrubs, the host and supervision frames, and
   has one SAN record of one node.

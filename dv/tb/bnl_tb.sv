@@ -1817,14 +1817,17 @@ module bnl_tb;
     start_group();
     case (test_name)
       "top_hsr_mode_change": test_hsr_mode_change();
+      "top_hsr_mode_in_flight": test_hsr_mode_in_flight();
       "top_hsr_san": test_hsr_san_pcap();
       "top_hsr_through_unicast": test_hsr_through_unicast();
+      "top_coupling_through_unicast": test_coupling_through_unicast();
       "top_hsr_circulation": test_hsr_circulation();
       "top_hsr_ring_break": test_hsr_ring_break();
       "top_hsr_latency": test_hsr_latency();
       "top_hsr_ptp": test_hsr_ptp();
       "top_hsr_errors": test_hsr_errors();
       "top_hsr_supervision": test_hsr_supervision();
+      "top_coupling_sup_ring_down": test_coupling_sup_ring_down();
       "top_hsr_reset_core": test_hsr_reset_core(MODE_HSR_SAN);
       "top_coupling_reset_core": test_hsr_reset_core(MODE_HSR_PRP_A);
       "top_coupling": test_coupling();
@@ -1832,6 +1835,19 @@ module bnl_tb;
       "top_coupling_partner_down": test_coupling_partner_down();
       "top_hsr_ring_faults": test_hsr_ring_faults(hsr_mode_plusarg());
       "top_hsr_drop_full": test_hsr_drop_full(hsr_mode_plusarg());
+      default: groups_passed++;
+    endcase
+    end_group();
+  end
+
+  // HSR LOAD AND HOST REFUSAL
+  initial begin
+    test_groups++;
+    start_group();
+    case (test_name)
+      "top_hsr_port_load": test_hsr_port_load(MODE_HSR_SAN);
+      "top_coupling_port_load": test_hsr_port_load(MODE_HSR_PRP_A);
+      "top_coupling_host_refusal": test_coupling_host_refusal();
       default: groups_passed++;
     endcase
     end_group();

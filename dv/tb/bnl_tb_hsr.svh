@@ -432,6 +432,81 @@ task automatic test_hsr_mode_change();
   end
 endtask
 
+// MODE CHANGE WITH FRAMES INSIDE
+// PRP frames for the host are held inside the box by a stalled host while
+// ports 0 to 2 are stopped and HSR-SAN is committed. The commit must wait
+// until the host has taken them, each under the PRP rules that the model
+// applied at its ingress, and the host stream is held between packets for
+// as long as the commit waits.
+task automatic test_hsr_mode_in_flight();
+  localparam int Dan = 220;
+  localparam int HeldFrames = 6;
+  logic [31:0] status;
+  int host_before;
+  int taken_beats;
+
+  step("PRP frames for the host held inside the box");
+  host_out.ready_percent = 0;
+  host_before = model.frames_out[3];
+  for (int i = 0; i < HeldFrames; i++) begin
+    void'(push_pair(Dan, random_length(64, 600), i % 3, 1, 1, 0, BoxMac));
+  end
+  while (!(lan_a_in.idle() && lan_b_in.idle())) port_cycles(16);
+  port_cycles(200);
+
+  step("ports stopped and HSR-SAN committed with the frames inside");
+  hsr_write(RegPortEnable, 32'h8);
+  hsr_commit_expect(0);
+  hsr_write(RegBoxMode, 32'h11);
+  commit();
+  if (model.cfg_commit()) tb_fail("the model refused the mode commit");
+  port_cycles(8);
+  reg_read(RegStatus, status);
+  if (!status[5] || !status[3] || status[4]) begin
+    tb_fail($sformatf("STATUS %h: mode commit not held with frames inside", status));
+  end
+  port_cycles(2000);
+  reg_read(RegStatus, status);
+  if (!status[5]) begin
+    tb_fail($sformatf("STATUS %h: mode commit ended while frames were inside", status));
+  end
+  if (model.frames_out[3] != host_before) tb_fail("the stalled host received a frame");
+
+  // The model cannot tell when the held packet enters, so it may be lost.
+  step("host stream held between packets during the wait");
+  push_host(new_frame(BoxMac, 100), 4'b0001, 1);
+  taken_beats = 0;
+  repeat (400) begin
+    @(posedge clk_core);
+    if (s_axis_tvalid && s_axis_tready) taken_beats++;
+  end
+  if (taken_beats != 0 || !s_axis_tvalid) begin
+    tb_fail($sformatf("host stream took %0d beats during the wait (tvalid %b)", taken_beats,
+                      s_axis_tvalid));
+  end
+
+  step("the host takes its frames and the commit follows");
+  host_out.ready_percent = 70;
+  commit_settle(status);
+  if (status[3] || status[4]) tb_fail($sformatf("STATUS %h after the held commit", status));
+  drain();
+  if (model.frames_out[3] != host_before + HeldFrames) begin
+    tb_fail($sformatf("%0d of %0d held frames reached the host", model.frames_out[3] - host_before,
+                      HeldFrames));
+  end
+  hsr_expect_box_mode(7'h11, "after the held commit");
+
+  step("HSR-SAN traffic after the ports are enabled again");
+  hsr_write(RegPortEnable, 32'hF);
+  hsr_commit_expect(0);
+  wait_usable(4'hF);
+  ring = new(3, -1, 3'd1, 1);
+  ring.box_mac = BoxMac;
+  hsr_learn_sans(3);
+  hsr_mixed_traffic(20);
+  drain();
+endtask
+
 // HSR-SAN BOTH WAYS WITH THE DISSECTOR
 task automatic test_hsr_san_pcap();
   int rounds;
@@ -528,6 +603,141 @@ task automatic test_hsr_through_unicast();
       tb_fail($sformatf(
               "port 2 refused %0d frames of class %0d", refused[c] - refused_before[c], c));
     end
+  end
+endtask
+
+// HR-1 IN THE COUPLING MODES
+// Ring nodes 0 and 2 exchange 200-byte unicasts, one each way every
+// period_ns (290 ns, or 6 Gb/s, by default), with PRP and SAN traffic on
+// port 2 beside them. PRP node 0 is known to the box
+// from port 2 alone, PRP node 1 from the partner's ring copies alone and PRP
+// node 2 from both. The through unicasts are forwarded, counted and never
+// given to port 2. Port 2 refuses nothing, and each ring unicast to a PRP
+// node or a SAN leaves on it exactly once.
+task automatic test_coupling_through_unicast();
+  int frames;
+  realtime period;
+  frames = 1000;
+  period = 290.0;
+  void'($value$plusargs("frames=%d", frames));
+  void'($value$plusargs("period_ns=%f", period));
+  for (int lan = 0; lan < 2; lan++) begin
+    box_mode_e mode;
+    int net;
+    int partner_unicasts;
+    logic [63:0] through_keys[$];
+    logic [63:0] prp_keys[$];
+    logic [63:0] san_keys[$];
+    longint unsigned through_before;
+    longint unsigned refused[NumClasses];
+    longint unsigned refused_before[NumClasses];
+    int leaked;
+    mode = lan == 0 ? MODE_HSR_PRP_A : MODE_HSR_PRP_B;
+    net  = lan == 0 ? 3 : 6;
+    hsr_mode(mode, net, 3, 1);
+    hsr_learn_sans(3);
+
+    step($sformatf("%s: ring nodes and PRP nodes learned", mode.name()));
+    void'(ring.node_send(0, hsr_node_frame(0, 64, 0, Broadcast)));
+    void'(ring.node_send(2, hsr_node_frame(2, 64, 0, Broadcast)));
+    void'(ring.prp_send(new_frame(ring.prp_mac(0), 60, 0, 3'd0, Broadcast), 1, 0));
+    void'(ring.prp_send(new_frame(ring.prp_mac(1), 60, 0, 3'd0, Broadcast), 0, 1));
+    void'(ring.prp_send(new_frame(ring.prp_mac(2), 60, 0, 3'd0, Broadcast)));
+    drain();
+
+    // A net 0 ring frame from PRP node 2 leaves its entry PRP-side. No ring
+    // node removes it, so each copy comes back to the box once as a repeat.
+    begin
+      byte_q_t stored;
+      byte_q_t copies [2];
+      stored = new_frame(ring.prp_mac(2), 60, 0, 3'd0, Broadcast);
+      for (int direction = 0; direction < 2; direction++) begin
+        copies[direction] = add_hsr_tag(stored, 4'(direction), ring.prp_seq);
+        ring.allowed[ring.copy_key(copies[direction])] = 2;
+      end
+      ring.prp_seq++;
+      ring.node_send_raw(ring.partner_at, copies[0], TowardA);
+      ring.node_send_raw(ring.partner_at, copies[1], TowardB);
+    end
+    drain();
+
+    read_box(MIB_THROUGH_UNICAST, through_before);
+    for (int c = 0; c < NumClasses; c++) begin
+      read_port_mib(2, mib_port_e'(int'(MIB_ADMIT_DROP_CLASS0) + c), refused_before[c]);
+    end
+
+    step($sformatf(
+         "%s: unicasts between ring nodes 0 and 2 at %.1f Gb/s each way",
+         mode.name(),
+         1760.0 / period
+         ));
+    partner_unicasts = 0;
+    for (int i = 0; i < frames; i++) begin
+      byte_q_t stored;
+      stored = hsr_node_frame(0, 200, i % 2, ring.node_mac(2));
+      through_keys.push_back(model.key(pad60(stored)));
+      void'(ring.node_send(0, stored));
+      stored = hsr_node_frame(2, 200, 0, ring.node_mac(0));
+      through_keys.push_back(model.key(pad60(stored)));
+      void'(ring.node_send(2, stored));
+
+      if (i % 4 == 0) begin
+        int   prp;
+        int   node;
+        bit   unicast;
+        mac_t destination;
+        prp = (i / 4) % 3;
+        node = i % 8 == 0 ? 0 : 2;
+        unicast = (i / 4) % 2 == 0;
+
+        // ring unicasts to a PRP node and to a SAN
+        stored = hsr_node_frame(node, random_length(64, 600), i % 3, ring.prp_mac(prp));
+        prp_keys.push_back(model.key(pad60(stored)));
+        void'(ring.node_send(node, stored));
+        stored = hsr_node_frame(2 - node, random_length(64, 600), 0, san_mac(prp));
+        san_keys.push_back(model.key(pad60(stored)));
+        void'(ring.node_send(2 - node, stored));
+
+        // PRP and SAN frames from the PRP LAN
+        destination = unicast ? ring.node_mac(node) : Broadcast;
+        stored = new_frame(ring.prp_mac(prp), random_length(60, 600), 0, 3'd0, destination);
+        void'(ring.prp_send(stored, prp != 1, prp != 0));
+        if (unicast && prp != 0) partner_unicasts++;
+        stored = san_frame(prp, random_length(60, 600), ring.node_mac(2 - node));
+        push_port(2, new_item(frame_builder::on_wire(stored)));
+      end
+      #(period);
+    end
+    drain();
+
+    // The partner's ring copy of a PRP unicast to a ring node reaches the
+    // box as a first copy, so it is a through unicast as well.
+    hsr_expect_mib(box_counter(MIB_THROUGH_UNICAST), through_before, 2 * frames + partner_unicasts,
+                   2 * frames + partner_unicasts, {mode.name(), ": through unicasts"});
+    for (int c = 0; c < NumClasses; c++) begin
+      read_port_mib(2, mib_port_e'(int'(MIB_ADMIT_DROP_CLASS0) + c), refused[c]);
+      if (refused[c] != refused_before[c]) begin
+        tb_fail($sformatf(
+                "%s: port 2 refused %0d frames of class %0d",
+                mode.name(),
+                refused[c] - refused_before[c],
+                c
+                ));
+      end
+    end
+    leaked = 0;
+    foreach (through_keys[i]) if (model.interlink_sent.exists(through_keys[i])) leaked++;
+    if (leaked != 0) begin
+      tb_fail($sformatf(
+              "%s: port 2 received %0d of %0d through unicasts",
+              mode.name(),
+              leaked,
+              through_keys.size()
+              ));
+    end
+    hsr_once_at_interlink(prp_keys, {mode.name(), ": ring unicasts to PRP nodes"});
+    hsr_once_at_interlink(san_keys, {mode.name(), ": ring unicasts to SANs"});
+    hsr_back_to_prp();
   end
 endtask
 
@@ -885,16 +1095,16 @@ task automatic test_coupling();
     end
     drain();
 
-    // Every PRP node has sent by now, so the node table holds it. Its ring
-    // unicasts must still leave on port 2, as the partner RedBox holds them
-    // back from its own LAN in the same way.
+    // Every PRP node has sent by now, so the node table holds it marked
+    // PRP-side. Its ring unicasts must still leave on port 2, as the partner
+    // RedBox holds them back from its own LAN.
     hsr_once_at_interlink(prp_unicast_keys, {mode.name(), ": ring unicasts to PRP nodes"});
 
     // The port 2 copy of a PRP unicast to ring node 0 comes well before the
     // partner's ring copies. The host does not take it, so it inserts no
     // entry. The partner's copy toward port A then misses at the box, which
-    // passes it on and holds it back from port 2 because its net identifier
-    // is PRP_NET_ID, so it is no through unicast. The copy toward port B is
+    // passes it on and holds it back from port 2. Its destination is a ring
+    // node, so it is counted as a through unicast. The copy toward port B is
     // taken by node 0 before it reaches the box.
     step($sformatf("%s: port 2 copy of a PRP unicast ahead of the partner's copies", mode.name()
          ));
@@ -917,7 +1127,7 @@ task automatic test_coupling();
         ring.node_send_raw(ring.partner_at, partner_copy, TowardB);
         drain(1000.0);
       end
-      hsr_expect_mib(box_counter(MIB_THROUGH_UNICAST), through_before, 0, 0,
+      hsr_expect_mib(box_counter(MIB_THROUGH_UNICAST), through_before, 10, 10,
                      "partner copies of PRP unicasts after their port 2 copies");
       read_box(MIB_DUP_DISCARD_A, discard_after[0]);
       read_box(MIB_DUP_DISCARD_B, discard_after[1]);
@@ -1552,4 +1762,441 @@ task automatic test_hsr_drop_full(box_mode_e mode);
   if (found) tb_fail("the first drop entry of the run is still there: no replacement seen");
 endtask
 
+// PRP SUPERVISION ON PORT 2 WITH BOTH RING LINKS DOWN
+// Frames leaving port 2 are taken from its pins while a test taps them, with
+// the time of their start character.
+bit port2_tapping = 0;
+bit port2_tap_busy = 0;
+int port2_tap_skip = 0;
+byte_q_t port2_tap_data;
+realtime port2_tap_start;
+byte_q_t port2_sup_frames[$];
+realtime port2_sup_starts[$];
+
+always @(posedge interlink_clk) begin
+  for (int lane = 0; lane < 8; lane++) begin
+    logic [7:0] value;
+    value = interlink_txd[8*lane+:8];
+    if (!port2_tapping) begin
+      port2_tap_busy = 0;
+    end else if (!port2_tap_busy) begin
+      if (interlink_txc[lane] && value == 8'hFB && (lane == 0 || lane == 4)) begin
+        port2_tap_busy  = 1;
+        port2_tap_skip  = 7;
+        port2_tap_data  = {};
+        port2_tap_start = $realtime;
+      end
+    end else if (port2_tap_skip > 0) begin
+      port2_tap_skip--;
+    end else if (!interlink_txc[lane]) begin
+      port2_tap_data.push_back(value);
+    end else begin
+      port2_tap_busy = 0;
+      if (value == 8'hFD && fcs_good(port2_tap_data)) begin
+        byte_q_t stored;
+        stored = strip_fcs(port2_tap_data);
+        if (is_supervision(stored)) begin
+          port2_sup_frames.push_back(stored);
+          port2_sup_starts.push_back(port2_tap_start);
+        end
+      end
+    end
+  end
+end
+
+task automatic test_coupling_sup_ring_down();
+  localparam int Interval = 2;  // SUP_INTERVAL, in ticks of 65.536 us
+  localparam int Rounds = 4;
+  localparam realtime Period = 65_536.0 * Interval;
+  localparam realtime Jitter = 500.0;
+  longint unsigned sup_tx[2];
+  longint unsigned refused[2][2][NumClasses];
+  longint ring_seen[2][2];
+  logic [31:0] value;
+  int tries;
+  int count;
+
+  hsr_mode(MODE_HSR_PRP_A, 2, 3, 1);
+  reg_write(RegSupControl, 32'h0000_4201);
+  reg_write(RegSupInterval, 32'(Interval));
+  commit();
+  for (int i = 0; i < 4; i++) begin
+    void'(ring.prp_send(new_frame(ring.prp_mac(0), 100, 0, 3'd0, Broadcast)));
+    #(5000.0);
+  end
+  drain();
+
+  step("both ring links down, port 2 up");
+  lan_a_in.link_fault = 1;
+  lan_b_in.link_fault = 1;
+  tries = 0;
+  do begin
+    port_cycles(20);
+    reg_read(RegLanStatus, value);
+    tries++;
+  end while (value[9:8] != 2'b00 && tries < 200);
+  if (value[10:8] != 3'b100) begin
+    tb_fail($sformatf("LAN status %h with both ring links faulted", value));
+  end
+  drain();
+
+  ring_seen[0] = '{lan_a_out.frames_seen, lan_b_out.frames_seen};
+  read_box(MIB_SUP_TX, sup_tx[0]);
+  for (int p = 0; p < 2; p++) begin
+    for (int c = 0; c < NumClasses; c++) begin
+      read_mib(port_counter(p, int'(MIB_ADMIT_DROP_CLASS0) + c), refused[0][p][c]);
+    end
+  end
+  port2_sup_frames.delete();
+  port2_sup_starts.delete();
+  port2_tapping = 1;
+  #(Period * Rounds);
+  port2_tapping = 0;
+  drain();
+  read_box(MIB_SUP_TX, sup_tx[1]);
+  for (int p = 0; p < 2; p++) begin
+    for (int c = 0; c < NumClasses; c++) begin
+      read_mib(port_counter(p, int'(MIB_ADMIT_DROP_CLASS0) + c), refused[1][p][c]);
+    end
+  end
+  ring_seen[1] = '{lan_a_out.frames_seen, lan_b_out.frames_seen};
+
+  // one PRP frame of the box per interval, numbered on from the last
+  count = port2_sup_frames.size();
+  $display("BNL_INFO %0d supervision frames on port 2 in %0d intervals, MIB_SUP_TX rose by %0d",
+           count, Rounds, sup_tx[1] - sup_tx[0]);
+  if (count < Rounds - 1 || count > Rounds + 1) begin
+    tb_fail($sformatf("%0d supervision frames on port 2 in %0d intervals", count, Rounds));
+  end
+  foreach (port2_sup_frames[i]) begin
+    byte_q_t stored;
+    byte_q_t body;
+    byte_q_t previous;
+    stored = port2_sup_frames[i];
+    if (i > 0) previous = port2_sup_frames[i-1];
+    if (!trailer_valid(stored) || trailer_lan(stored) != 4'hA) begin
+      tb_fail($sformatf(
+              "port 2 supervision frame %0d without a trailer of LAN A: %s", i, hex(stored)));
+      continue;
+    end
+    body = drop_tail(stored, Trailer);
+    if (body.size() != 60 || get_mac(
+            body, 0
+        ) != {SupPrefix, 8'h42} || get_mac(
+            body, 6
+        ) != BoxMac || get16(
+            body, 12
+        ) != Suffix || get16(
+            body, 14
+        ) != 16'h0001 || body[18] != 8'd20 || body[19] != 8'd6 || get_mac(
+            body, 20
+        ) != BoxMac || body[26] != 8'd0 || body[27] != 8'd0) begin
+      tb_fail($sformatf("port 2 supervision frame %0d malformed: %s", i, hex(stored)));
+    end
+    if (i == 0) continue;
+    if (trailer_seq(stored) != trailer_seq(previous) + 16'd1) begin
+      tb_fail($sformatf(
+              "port 2 supervision frame %0d: trailer number %0d after %0d",
+              i,
+              trailer_seq(
+                  stored
+              ),
+              trailer_seq(
+                  previous
+              )
+              ));
+    end
+    if (get16(body, 16) != get16(previous, 16) + 16'd1) begin
+      tb_fail($sformatf(
+              "port 2 supervision frame %0d: SupSequenceNumber %0d after %0d",
+              i,
+              get16(
+                  body, 16
+              ),
+              get16(
+                  previous, 16
+              )
+              ));
+    end
+    if (port2_sup_starts[i] - port2_sup_starts[i-1] < Period - Jitter
+        || port2_sup_starts[i] - port2_sup_starts[i-1] > Period + Jitter) begin
+      tb_fail($sformatf(
+              "port 2 supervision frames %0d and %0d %0.1f ns apart, %0.1f wanted",
+              i - 1,
+              i,
+              port2_sup_starts[i] - port2_sup_starts[i-1],
+              Period
+              ));
+    end
+  end
+
+  // nothing built for the ring, so nothing sent or refused there
+  if (sup_tx[1] - sup_tx[0] < longint'(count) || sup_tx[1] - sup_tx[0] > longint'(count) + 1) begin
+    tb_fail($sformatf(
+            "MIB_SUP_TX rose by %0d for %0d frames on port 2", sup_tx[1] - sup_tx[0], count));
+  end
+  for (int p = 0; p < 2; p++) begin
+    if (ring_seen[1][p] != ring_seen[0][p]) begin
+      tb_fail(
+          $sformatf(
+          "%0d frames left ring port %0d with its link down", ring_seen[1][p] - ring_seen[0][p], p
+          ));
+    end
+    for (int c = 0; c < NumClasses; c++) begin
+      if (refused[1][p][c] != refused[0][p][c]) begin
+        tb_fail($sformatf(
+                "ring port %0d refused %0d frames of class %0d with its link down",
+                p,
+                refused[1][p][c] - refused[0][p][c],
+                c
+                ));
+      end
+    end
+  end
+  hsr_pcap_check({
+                 "--lan A --net-id 2 --own-src 02:00:00:00:00:01 --prp-src 02:00:00:00:50 ",
+                 $sformatf(
+                     "--min-port2-supervision %0d --port2-sup-src 02:00:00:00:00:01", Rounds - 1
+                 )
+                 });
+
+  step("ring links back");
+  lan_a_in.link_fault = 0;
+  lan_b_in.link_fault = 0;
+  wait_usable(4'hF);
+  reg_write(RegSupControl, 32'h1);
+  reg_write(RegSupInterval, 32'd30518);
+  commit();
+  drain();
+endtask
+
+// RING PORTS AND PORT 2 AT LINE RATE
+// Ring nodes send 64-byte tagged frames to the SANs behind port 2, and port 2
+// sends 64-byte frames to the ring nodes, each a little faster than the line
+// rate, so that all three receive ports run back to back at once. A ring
+// frame to a proxied SAN is not passed on, so the ring transmit ports carry
+// the port 2 frames alone, and port 2 takes one copy of each ring frame. No
+// frame may be lost to an ingress FIFO or refused, so the model accounts for
+// every frame.
+//
+// The frames are sent as the test runs and not queued beforehand. With all
+// frames queued, each ring port would first send the frames of the node next
+// to it, so port 2 would take two first copies per frame time for a third of
+// the run and the stimulus, not the box, would fill its queue.
+task automatic test_hsr_port_load(box_mode_e mode);
+  int frames;
+  longint unsigned overflow_before[3];
+  longint unsigned overflow[3];
+  longint unsigned refused_before[4];
+  longint unsigned refused[4];
+  longint sent_before[3];
+  realtime first_in[3];
+  realtime last_in[3];
+  int ring_bytes;
+  int port2_bytes;
+  realtime pace;
+  frames = 1500;
+  ring_bytes = 64;
+  port2_bytes = 64;
+  void'($value$plusargs("frames=%d", frames));
+  void'($value$plusargs("ring_bytes=%d", ring_bytes));
+  pace = 0.98 * realtime'(port2_bytes + WireOverhead) * ByteTime;
+  if (mode == MODE_HSR_SAN) hsr_mode(mode, 1, 3);
+  else hsr_mode(mode, 1, 3, 1);
+  hsr_learn_sans(3);
+  for (int p = 0; p < 3; p++) read_port_mib(p, MIB_RX_OVERFLOW, overflow_before[p]);
+  for (int p = 0; p < 4; p++) read_admit_drops(p, refused_before[p]);
+
+  step($sformatf("%s: %0d shortest frames on each ring port and port 2", mode.name(), frames));
+  sent_before[0] = lan_a_in.frames_sent;
+  sent_before[1] = lan_b_in.frames_sent;
+  sent_before[2] = interlink_in.frames_sent;
+  fork
+    for (int i = 0; i < frames; i++) begin
+      int node;
+      node = i % ring.nodes;
+      void'(ring.node_send(node, hsr_node_frame(node, ring_bytes - 6, 0, san_mac(i % 3))));
+      if (mode == MODE_HSR_SAN) begin
+        push_port(2, new_item(frame_builder::on_wire(san_frame(i % 3, 60, ring.node_mac(node)))));
+      end else begin
+        void'(ring.prp_send(new_frame(ring.prp_mac(0), 60 - Trailer, 0, 3'd0, ring.node_mac(node)),
+                            1, 0));
+      end
+      #(pace);
+    end
+    begin
+      wait (lan_a_in.frames_sent > sent_before[0]);
+      first_in[0] = $realtime;
+      wait (lan_a_in.frames_sent >= sent_before[0] + longint'(frames));
+      last_in[0] = $realtime;
+    end
+    begin
+      wait (lan_b_in.frames_sent > sent_before[1]);
+      first_in[1] = $realtime;
+      wait (lan_b_in.frames_sent >= sent_before[1] + longint'(frames));
+      last_in[1] = $realtime;
+    end
+    begin
+      wait (interlink_in.frames_sent > sent_before[2]);
+      first_in[2] = $realtime;
+      wait (interlink_in.frames_sent >= sent_before[2] + longint'(frames));
+      last_in[2] = $realtime;
+    end
+  join
+  drain();
+
+  step("overflow, refusals and receive rates");
+  begin
+    longint sent[3];
+    real load[3];
+    sent[0] = lan_a_in.frames_sent - sent_before[0];
+    sent[1] = lan_b_in.frames_sent - sent_before[1];
+    sent[2] = interlink_in.frames_sent - sent_before[2];
+    for (int p = 0; p < 3; p++) begin
+      load[p] = real'(frames - 1) * real'((p < 2 ? ring_bytes : port2_bytes) + WireOverhead) *
+          ByteTime / (last_in[p] - first_in[p]);
+      if (sent[p] < longint'(frames)) begin
+        tb_fail($sformatf("port %0d sent %0d frames into the box, %0d expected", p, sent[p], frames
+                ));
+      end
+    end
+    $display("BNL_MEASURE hsr_port_load_%s_receive_load=%0.3f,%0.3f,%0.3f", mode.name(), load[0],
+             load[1], load[2]);
+    if (load[0] < 0.95 || load[1] < 0.95 || load[2] < 0.95) begin
+      tb_fail($sformatf(
+              "receive load %0.3f, %0.3f, %0.3f of line rate, not back to back",
+              load[0],
+              load[1],
+              load[2]
+              ));
+    end
+  end
+  for (int p = 0; p < 3; p++) read_port_mib(p, MIB_RX_OVERFLOW, overflow[p]);
+  for (int p = 0; p < 4; p++) read_admit_drops(p, refused[p]);
+  $display("BNL_MEASURE hsr_port_load_%s_rx_overflow=%0d,%0d,%0d", mode.name(),
+           overflow[0] - overflow_before[0], overflow[1] - overflow_before[1],
+           overflow[2] - overflow_before[2]);
+  for (int p = 0; p < 3; p++) begin
+    if (overflow[p] != overflow_before[p]) begin
+      tb_fail($sformatf(
+              "port %0d lost %0d frames to ingress overflow", p, overflow[p] - overflow_before[p]));
+    end
+  end
+  for (int p = 0; p < 4; p++) begin
+    if (refused[p] != refused_before[p]) begin
+      tb_fail($sformatf("port %0d refused %0d frames", p, refused[p] - refused_before[p]));
+    end
+  end
+endtask
+
+// HOST REFUSES THE PORT 2 COPY OF A PRP FRAME
+// With every host class at threshold 0 the host refuses the port 2 copies
+// of PRP broadcasts, so no drop entry is inserted and the partner's ring
+// copy of each, sent once the thresholds are back, must reach the host.
+// Then the host holds its stream instead: the port 2 copy is admitted and
+// queued, so the ring copy meets its entry and the host takes the port 2
+// copy alone once it reads again.
+task automatic test_coupling_host_refusal();
+  logic [31:0] thresholds[NumClasses];
+  byte_q_t frames[$];
+  logic [15:0] seqs[$];
+  logic [63:0] keys[$];
+  longint unsigned refused_before;
+  longint unsigned refused;
+  int taken_before;
+  int count;
+  count = 12;
+  void'($value$plusargs("frames=%d", count));
+  hsr_mode(MODE_HSR_PRP_A, 1, 3, 1);
+
+  step("host thresholds at 0");
+  for (int c = 0; c < NumClasses; c++) begin
+    reg_read(RegThresholdBase + 16'(32 * PortHost + 4 * c), thresholds[c]);
+    reg_write(RegThresholdBase + 16'(32 * PortHost + 4 * c), 32'd0);
+  end
+  commit();
+  port_cycles(20);
+  model.host_refuses = 1;
+  read_admit_drops(PortHost, refused_before);
+
+  step("port 2 copies of PRP broadcasts, refused by the host");
+  for (int i = 0; i < count; i++) begin
+    byte_q_t stored;
+    stored = new_frame(ring.prp_mac(i % 2), random_length(60, 600), i % 3, 3'd0, Broadcast);
+    frames.push_back(stored);
+    keys.push_back(model.key(pad60(stored)));
+    seqs.push_back(ring.prp_send(stored, 1, 0));
+    #(400.0);
+  end
+  drain();
+  read_admit_drops(PortHost, refused);
+  if (refused - refused_before != longint'(count)) begin
+    tb_fail($sformatf(
+            "the host refused %0d port 2 copies, %0d expected", refused - refused_before, count));
+  end
+
+  step("thresholds back, then the partner's ring copies");
+  for (int c = 0; c < NumClasses; c++) begin
+    reg_write(RegThresholdBase + 16'(32 * PortHost + 4 * c), thresholds[c]);
+  end
+  commit();
+  port_cycles(20);
+  model.host_refuses = 0;
+  foreach (frames[i]) begin
+    byte_q_t partner_copy;
+    partner_copy = add_hsr_tag(frames[i], {ring.net_id, ring.partner_lan}, seqs[i]);
+    ring.node_send_raw(ring.partner_at, partner_copy, TowardA);
+    ring.node_send_raw(ring.partner_at, partner_copy, TowardB);
+    #(400.0);
+  end
+  drain();
+  foreach (keys[i]) begin
+    if (!model.expected[PortHost].exists(keys[i])) begin
+      tb_fail($sformatf("PRP broadcast %0d: the model expects no ring copy at the host", i));
+    end else if (model.expected[PortHost][keys[i]].got != 1) begin
+      tb_fail($sformatf(
+              "PRP broadcast %0d reached the host %0d times, once expected",
+              i,
+              model.expected[PortHost][keys[i]].got
+              ));
+    end
+  end
+
+  step("host holds its stream while both copies arrive");
+  frames.delete();
+  keys.delete();
+  host_out.ready_percent = 0;
+  read_admit_drops(PortHost, refused_before);
+  taken_before = model.frames_out[PortHost] + host_out.packets.size();
+  for (int i = 0; i < count; i++) begin
+    byte_q_t stored;
+    logic [15:0] seq;
+    stored = new_frame(ring.prp_mac(i % 2), random_length(60, 600), i % 3, 3'd0, Broadcast);
+    keys.push_back(model.key(pad60(stored)));
+    seq = ring.prp_send(stored, 1, 0);
+    drain(1000.0);
+    ring.node_send_raw(ring.partner_at, add_hsr_tag(stored, {ring.net_id, ring.partner_lan}, seq),
+                       TowardA);
+    ring.node_send_raw(ring.partner_at, add_hsr_tag(stored, {ring.net_id, ring.partner_lan}, seq),
+                       TowardB);
+    #(400.0);
+  end
+  #(4000.0);
+  if (model.frames_out[PortHost] + host_out.packets.size() != taken_before) begin
+    tb_fail("the host took frames while it held its stream");
+  end
+  host_out.ready_percent = 70;
+  drain();
+  read_admit_drops(PortHost, refused);
+  if (refused != refused_before) begin
+    tb_fail($sformatf("the host refused %0d frames while it held", refused - refused_before));
+  end
+  foreach (keys[i]) begin
+    if (!model.expected[PortHost].exists(
+            keys[i]
+        ) || model.expected[PortHost][keys[i]].got != 1) begin
+      tb_fail($sformatf("PRP broadcast %0d held at the host did not reach it exactly once", i));
+    end
+  end
+endtask
 /* verilator lint_on UNUSEDSIGNAL */
