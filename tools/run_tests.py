@@ -155,44 +155,69 @@ def simulate(command, log_path, timeout):
 
 
 class Scheduler:
-    """Runs tests on a fixed number of jobs, longest expected first. The first test
-    of each build runs alone, so that it fills the simulator's cache, and the other
-    tests of that build start once it has ended and take the compiled model from
-    there."""
+    """Runs tests on a fixed number of jobs, longest expected first. One test of
+    each build runs first, alone, one build after another, so that the simulator
+    builds the model and its linked form in its cache with no other run beside it.
+    The other tests then run on every job and take the model from there."""
 
-    def __init__(self, tests, jobs, expected, run, report, stop_on_fail):
+    def __init__(self, tests, jobs, expected, run, report, stop_on_fail, cache):
         self.lock = threading.Condition()
         self.ready = []
-        self.waiting = {}
         self.running = 0
         self.stopped = False
         self.expected = expected
         self.run = run
         self.report = report
         self.stop_on_fail = stop_on_fail
+        self.cache = cache
         self.not_run = []
-        for test in tests:
-            key = build_key(test)
-            if key in self.waiting:
-                self.waiting[key].append(test)
-            else:
-                self.waiting[key] = []
-                self.ready.append(test)
-                test["first"] = True
         self.order = {test["name"]: number for number, test in enumerate(tests)}
-        self.workers = [threading.Thread(target=self.work) for _ in range(jobs)]
+        self.builds = {}
+        for test in tests:
+            self.builds.setdefault(build_key(test), []).append(test)
+        self.jobs = jobs
+        self.unlinked = []
+
+    def first_of(self, group):
+        """The test that builds a model: the first in order with --stop-on-fail,
+        otherwise the shortest expected."""
+        if self.stop_on_fail:
+            return min(group, key=lambda test: self.order[test["name"]])
+        return min(group, key=lambda test: (self.expected(test), self.order[test["name"]]))
 
     def pick(self):
         if self.stop_on_fail:
             return min(self.ready, key=lambda test: self.order[test["name"]])
         return max(self.ready, key=lambda test: self.expected(test))
 
+    def build_alone(self):
+        firsts = [self.first_of(group) for group in self.builds.values()]
+        firsts.sort(key=lambda test: self.order[test["name"]])
+        for test in firsts:
+            test["first"] = True
+            before = cache_state(self.cache)
+            result = self.run(test)
+            after = cache_state(self.cache)
+            touched = sorted({name.rsplit(".", 1)[0] for name in after
+                              if after[name] != before.get(name)})
+            for entry in touched:
+                if entry + ".link" not in after:
+                    self.unlinked.append((entry, test["name"]))
+            self.report(result)
+            if result[1] in ("FAIL", "BUILD ERROR") and self.stop_on_fail:
+                self.stopped = True
+                self.not_run = [other for group in self.builds.values() for other in group
+                                if other is not test and not other.get("done")]
+                return
+            test["done"] = True
+        self.ready = [test for group in self.builds.values() for test in group
+                      if not test.get("done")]
+        if self.stop_on_fail:
+            self.ready.sort(key=lambda test: self.order[test["name"]])
+
     def work(self):
         while True:
             with self.lock:
-                while not self.ready and (self.running or any(self.waiting.values())) \
-                        and not self.stopped:
-                    self.lock.wait()
                 if self.stopped or not self.ready:
                     return
                 test = self.pick()
@@ -201,19 +226,31 @@ class Scheduler:
             result = self.run(test)
             with self.lock:
                 self.running -= 1
-                self.ready += self.waiting.pop(build_key(test), [])
                 if result[1] in ("FAIL", "BUILD ERROR") and self.stop_on_fail:
                     self.stopped = True
-                    self.not_run = self.ready + [t for rest in self.waiting.values()
-                                                 for t in rest]
+                    self.not_run = list(self.ready)
                 self.report(result)
-                self.lock.notify_all()
 
     def start(self):
-        for worker in self.workers:
+        self.build_alone()
+        workers = [threading.Thread(target=self.work) for _ in range(self.jobs)]
+        for worker in workers:
             worker.start()
-        for worker in self.workers:
+        for worker in workers:
             worker.join()
+
+
+def cache_state(cache):
+    """Names and modification times of the simulator's cache files."""
+    if not os.path.isdir(cache):
+        return {}
+    state = {}
+    for name in os.listdir(cache):
+        try:
+            state[name] = os.stat(os.path.join(cache, name)).st_mtime_ns
+        except FileNotFoundError:
+            pass
+    return state
 
 
 def build_key(test):
@@ -241,6 +278,9 @@ def main():
                         help="simulator threads per test; one, as the jobs fill the cores")
     parser.add_argument("--cache", default="",
                         help="simulator cache folder, default BUILD/cache")
+    parser.add_argument("--seconds", default=os.path.join(ROOT, "dv", "test_seconds.json"),
+                        help="CPU seconds per test of an earlier run, to order the queue where "
+                        "the build folder holds no times")
     parser.add_argument("select", nargs="*")
     arguments = parser.parse_args()
 
@@ -267,12 +307,19 @@ def main():
         with open(durations_path) as handle:
             durations = json.load(handle)
 
+    # CPU seconds of a full run, kept in dv/test_seconds.json, order a fresh build folder
+    seconds = {}
+    if os.path.exists(arguments.seconds):
+        with open(arguments.seconds) as handle:
+            seconds = {name: value for name, value in json.load(handle).items()
+                       if not name.startswith("_")}
+
     # Without times, a test that sets its length is taken to be long
     def expected(test):
         guess = 120.0 if test["unit"].startswith("top") else 20.0
         if any(word.startswith(("+frames=", "+max_cycles=")) for word in test["plusargs"]):
             guess *= 4
-        return durations.get(test["name"], guess)
+        return durations.get(test["name"], seconds.get(test["name"], guess))
 
     results = []
     cpu_times = {}
@@ -302,7 +349,7 @@ def main():
         totals["cpu"] += cpu_seconds
 
     scheduler = Scheduler(tests, arguments.jobs, expected, run, report,
-                          arguments.stop_on_fail)
+                          arguments.stop_on_fail, cache)
     started = time.time()
     scheduler.start()
     elapsed = time.time() - started
@@ -310,6 +357,10 @@ def main():
         json.dump(durations, handle, indent=1, sort_keys=True)
     with open(os.path.join(arguments.build, "cpu_seconds.json"), "w") as handle:
         json.dump(cpu_times, handle, indent=1, sort_keys=True)
+
+    # BUILD CHECK
+    for entry, name in scheduler.unlinked:
+        print(f"simulator cache: {entry} had no linked form after {name} built it alone")
 
     # A cache entry with a slow-form marker and no linked form runs the tests of its
     # build in the simulator's slower form.
