@@ -6,7 +6,7 @@ BUILDS := default pnr min max
 
 include tools/tools.mk
 
-.PHONY: ci lint lint-docs test test-long elab model formal formal-ci coverage coverage-full coverage-pick mutants mutants-ci synth synth-pnr \
+.PHONY: ci lint lint-docs test test-long test-seconds elab model formal formal-ci coverage coverage-full coverage-pick mutants mutants-ci synth synth-pnr \
   synth-check pnr eq eq-reset gate gate-pnr clean
 
 # Every stage runs, even after an earlier one failed, and make ci fails if any
@@ -70,6 +70,13 @@ test:
 # Long runs of dv/*/tests_long.list, outside CI
 test-long:
 	$(TEST_RUNNER) --jobs $(JOBS) --long --timeout $(TEST_LONG_WALL_LIMIT)
+
+# Per-test CPU seconds of the last make test, which order the queue of a fresh
+# build folder
+test-seconds:
+	$(PYTHON) -c 'import json; seconds = json.load(open("build/test/cpu_seconds.json")); \
+	  seconds = {"_written_by": "make test-seconds, from build/test/cpu_seconds.json of a make test run", **seconds}; \
+	  open("dv/test_seconds.json", "w").write(json.dumps(seconds, indent=1) + "\n")'
 
 test-%:
 	$(TEST_RUNNER) --jobs $(JOBS) $*
