@@ -264,6 +264,11 @@ def main():
             sys.exit(f"{row['id']} runs known failures {', '.join(sorted(listed))}, "
                      "which would count as kills")
 
+    # A row with a miter job is expected to survive every test of its column and
+    # then its proof, so it starts first and the short rows fill the other jobs.
+    rows.sort(key=lambda row: not os.path.exists(
+        os.path.join(ROOT, "dv", "mutants", "equiv", row["id"] + ".sby")))
+
     outcomes = {}
     times = {}
     started = time.time()
