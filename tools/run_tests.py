@@ -230,9 +230,21 @@ class Scheduler:
                     self.stopped = True
                     self.not_run = list(self.ready)
                 self.report(result)
+                self.note_markers(test)
+
+    def note_markers(self, test):
+        """Names each slow-form marker that appeared while the test ran. The
+        simulator writes it as a run ends, so the test named is that run or one
+        that ran beside it."""
+        markers = {name for name in cache_state(self.cache) if name.endswith(".slow")}
+        for name in sorted(markers - self.markers):
+            print(f"simulator cache: {name[:-len('.slow')]} got its slow-form marker by the "
+                  f"end of {test['name']}", flush=True)
+        self.markers = markers
 
     def start(self):
         self.build_alone()
+        self.markers = {name for name in cache_state(self.cache) if name.endswith(".slow")}
         workers = [threading.Thread(target=self.work) for _ in range(self.jobs)]
         for worker in workers:
             worker.start()
