@@ -193,6 +193,14 @@ class Scheduler:
     def build_alone(self):
         firsts = [self.first_of(group) for group in self.builds.values()]
         firsts.sort(key=lambda test: self.order[test["name"]])
+
+        # One job runs every test alone and keeps the order of --stop-on-fail
+        if self.jobs == 1:
+            for test in firsts:
+                test["first"] = True
+            self.ready = [test for group in self.builds.values() for test in group]
+            return
+
         for test in firsts:
             test["first"] = True
             before = cache_state(self.cache)
