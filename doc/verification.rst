@@ -471,6 +471,11 @@ Test                                    Covers        Checks
 ``top_hsr_errors``                      H, R4         Untagged ring frames, tag size mismatches, an uncorrectable drop
                                                       entry, frames cut on ring port A and a link drop while port A
                                                       sends, each counted exactly.
+``top_hsr_ring_faults_prp_a``           H, R4         HSR-PRP-A. Untagged frames (8 on ring A, 4 on ring B), tag size
+                                                      mismatches and repeats from a node that stops removing its
+                                                      frames, each counter exact, frames to ``BOX_MAC`` at the host
+                                                      once and nothing on ports 0 to 2.
+``top_hsr_ring_faults_prp_b``           H, R4         The same in HSR-PRP-B.
 ``top_hsr_supervision``                 R5, H         Supervision frames with TLV1 type 23 for the box and two SANs on
                                                       both ring ports, a ring node learned from its supervision frames,
                                                       each ring port silent in turn, and the box's PRP frame on port 2
@@ -497,6 +502,12 @@ Test                                    Covers        Checks
 ``top_min_oversubscribed``              P, DR-25      ``top_oversubscribed`` with two classes.
 ``top_min_skew_evict``                  P, DR-25      2,048 frames of skew on 1,024 entries, no third delivery.
 ``top_min_hsr_ring``                    P, H          ``top_hsr_san`` with 40 frames per step on the min build.
+``top_min_hsr_drop_full_san``           P, HR-2       HSR-SAN on 1,024 drop entries. With ``RING_HOLD`` at its maximum,
+                                                      1,280 inserts, and the counted replacements equal to the inserts
+                                                      less the valid entries read back. Then, past one tick with
+                                                      ``RING_HOLD`` at one tick, 256 replacements with none counted.
+``top_min_hsr_drop_full_prp_a``         P, HR-2       The same in HSR-PRP-A.
+``top_min_hsr_drop_full_prp_b``         P, HR-2       The same in HSR-PRP-B.
 ``top_max_lan_to_interlink``            P             ``top_lan_to_interlink`` on the max build.
 ``top_max_interlink_to_lans``           P             ``top_interlink_to_lans`` on the max build.
 ``top_max_ecc_buffer_double``           P, C4         ``top_ecc_buffer_double`` on the max build.
@@ -774,8 +785,9 @@ Variant                       Counterexample                              Repeat
                               port 2 refuses and the box forwards a copy  2 refuses 200 frames of that node.
                               again.
 ``hsr_ring_small``            An eviction younger than ``RING_HOLD`` in   In part. ``top_hsr_circulation`` fills
-                              a table of two entries.                     the default 8,192 entries, and no test
-                                                                          fills the 1,024 of the min build.
+                              a table of two entries.                     the default 8,192 entries, and
+                                                                          ``top_min_hsr_drop_full_*`` the 1,024 of
+                                                                          the min build in each HSR mode.
 ``hsr_ring_small_nohold``     A frame delivered to port 2 twice after     In part, by ``top_hsr_circulation`` and
                               its entry was replaced.                     the end check of every HSR test.
 ``hsr_coupling_lan``          A PRP frame reaches the host from LAN A     ``top_coupling_partner_down`` with both
@@ -1390,6 +1402,11 @@ The HSR modes add these items.
   eviction in an HSR mode. ``dv/coverage_known_misses.txt`` lists 22, six of
   which ``top_hsr_errors`` has reached since it passes. The tables' branch
   coverage stands at 90.9 %, close to the floor.
+- 1,280 inserts of two sources with consecutive sequence numbers left 896
+  valid entries of 1,024 in the min build and replaced 384, where an even
+  spread over the banks would leave about 1,024, so such traffic uses about
+  87.5 % of the drop table (``top_min_hsr_drop_full_san``). The default
+  build was not measured.
 - The shift stage of the editor is proved to 14 cycles only, for frames of
   33 to 200 bytes without error words, and the drop write-back proof covers
   the late stages of the decision pipeline, not its tables.
