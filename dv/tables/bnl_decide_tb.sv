@@ -642,6 +642,7 @@ module bnl_decide_tb;
   // COMMIT SINK
   int commit_stall;
   int commits;
+  bit commit_held;  // the sink takes nothing, as the buffer manager in its reset
 
   always @(posedge clk) begin
     if (!rst && commit.valid && commit.ready) begin
@@ -655,7 +656,7 @@ module bnl_decide_tb;
       check(commit.commit.desc.tclass == e.tclass, "commit class");
       commits++;
     end
-    commit.ready <= $urandom_range(0, 99) >= commit_stall;
+    commit.ready <= !commit_held && $urandom_range(0, 99) >= commit_stall;
   end
 
   // RECORD DRIVER
@@ -703,12 +704,29 @@ module bnl_decide_tb;
   // Records still in the pipeline are lost with the tables. Send counters and
   // proxy entries are kept, and a record and a proxy search are offered in the
   // first cycle after the reset.
+  // With reset_queued the reset comes while a commit waits in the queue and
+  // the sink is held off, so the reset's own cycle sees a commit offered.
+  int reset_cycles;
+  bit reset_queued;
+
   task automatic core_reset();
     logic [MacW-1:0] some_san;
     bit have_san;
+    int waited;
     have_san = proxy_next.first(some_san);
+    if (reset_queued) begin
+      @(negedge clk);
+      commit_held = 1'b1;
+      waited = 0;
+      do begin
+        @(negedge clk);
+        waited++;
+      end while (!commit.valid && waited < 200);
+      check(commit.valid, "no commit waiting when the reset comes");
+      @(posedge clk);
+    end
     rst <= 1'b1;
-    repeat (3) @(posedge clk);
+    repeat (reset_cycles) @(posedge clk);
     sent.delete();
     expected_commits.delete();
     nodes.delete();
@@ -726,6 +744,7 @@ module bnl_decide_tb;
     expect_drop_evictions = 0;
     expect_wrong = '{0, 0};
     rst <= 1'b0;
+    commit_held = 1'b0;
     if (have_san) begin
       table_resp_t resp;
       table_op(1'b1, TABLE_PROXY, TABLE_OP_SEARCH, '0, TableEntryW'(some_san), resp);
@@ -1109,6 +1128,9 @@ module bnl_decide_tb;
     if (!$value$plusargs("max_wait=%d", max_wait)) max_wait = 0;
     table_access = $test$plusargs("table_access");
     reset_mid = $test$plusargs("reset_mid");
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 3;
+    reset_queued = $test$plusargs("reset_queued");
+    commit_held = 1'b0;
     if (!$value$plusargs("inject=%d", inject_gap)) inject_gap = 0;
     if (!$value$plusargs("wrong_lan=%d", wrong_percent)) wrong_percent = 0;
     expect_wrong = '{0, 0};
