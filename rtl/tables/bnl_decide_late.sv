@@ -554,7 +554,10 @@ module bnl_decide_late
       .empty    (empty)
   );
 
-  assign commit_valid = !empty;
+  // The queue empties only at the edge that samples the reset, so the offer is
+  // held off while rst is asserted. A reset of one cycle would otherwise offer
+  // a commit and withdraw it untaken.
+  assign commit_valid = !empty && !rst;
   assign pop = commit_valid && commit_ready;
 
   // Records from the store write until their commit leaves the queue.
