@@ -33,6 +33,15 @@ export CORE_MARGIN = 2
 # sized by their cells holds at every second track.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
+# Timing repair
+# Stage a of the decision pipeline's node step takes the node table's outputs
+# through hold buffers, and the hold repair after global route took the setup
+# slack of one such path, which routing then left at -14 ps (WC). Setup repair
+# keeps 30 ps in hand in that unit so that the hold buffers fit.
+ifeq ($(UNIT_MODULE),bnl_decide)
+export SETUP_SLACK_MARGIN = 30
+endif
+
 # Hooks
 export POST_MACRO_PLACE_TCL = $(BNL_SYN)macro_orient.tcl
 export PRE_CTS_TCL = $(BNL_SYN)time_resets.tcl
