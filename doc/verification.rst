@@ -811,13 +811,20 @@ six other ``hsr_*`` variants       counterexample each, up to      775,488  0-21
 Planted faults
 --------------
 
-``dv/mutants/mutants.tsv`` holds 48 planted faults, which are deliberate test
-bugs, M01 to M50 without M07 and M24, whose lines are gone from the RTL.
+``dv/mutants/mutants.tsv`` holds 53 planted faults, which are deliberate test
+bugs, M01 to M55 without M07 and M24, whose lines are gone from the RTL.
 ``dv/mutants/draw.py`` drew their lines at random across the eleven units
 with a fixed seed, half on control lines, and planted one fault from a fixed
 list of operators on each. Rows M39 to M50 were drawn from the lines added
 for the HSR modes alone, one control and one data row in each of the parser,
-decision pipeline, forwarding, management, editor and supervision engine. ``dv/mutants/run.py`` applies each row to a copy
+decision pipeline, forwarding, management, editor and supervision engine.
+Rows M51 to M55 were drawn the same way from the lines added since for the
+PRP-side mark of node entries, the held mode commit and the supervision
+rounds of port 2 (two in the decision pipeline, two in management, one in
+the supervision engine, whose added lines that the operators change are all
+control lines). ``run.py --rows`` killed all five, M53 by ``top_host``, which
+its column names besides the management tests because a stalled host stream
+is seen only at the top level. ``dv/mutants/run.py`` applies each row to a copy
 of the repository, never to the design, and runs the row's tests on the copy
 in the order of its column, the cheapest killing test first, until one fails.
 A kill is a failed check, assertion or cycle watchdog. A copy that does not
@@ -825,13 +832,13 @@ build, or a run stopped by the wall clock, is no kill. Each simulation of a
 row ends at its first error. A row whose old text no longer stands at its
 line fails the run. ``make mutants-ci`` runs every row but the two waived
 ones (``MUTANTS_OUT_OF_CI``), whose outcome cannot fail the target, and
-``make mutants`` runs all 48. ``dv/mutants/README.rst`` lists the rows of
+``make mutants`` runs all 53. ``dv/mutants/README.rst`` lists the rows of
 each unit.
 
 ================  =====  ============================================================
 Outcome           Rows   Which
 ================  =====  ============================================================
-killed            45     every row but the three below
+killed            50     every row but the three below
 equivalent        1      M35, proved by ``dv/mutants/equiv/M35.sby``
 waived            2      M20 and M27, each with its reason in ``dv/mutants/waivers.tsv``
 ================  =====  ============================================================
