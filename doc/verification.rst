@@ -159,6 +159,8 @@ Test                                    Covers        Checks
 ``tables_decide_host_burst``            DR-36         Pairs with records of one SAN, at least 14 records per 100 cycles.
 ``tables_decide_reset_lan``             Reset         A core reset in mid-traffic with LAN records.
 ``tables_decide_reset_proxy``           Reset, DR-18  A core reset with interlink and host records among them.
+``tables_decide_reset_queued``          Reset         A one-cycle core reset right after a commit is queued and not
+                                                      taken, which must be withdrawn with the reset, not after it.
 ``tables_decide_smallest``              P             Random traffic and table access at the smallest table sizes.
 ``tables_decide_largest``               P             The same at the largest table sizes.
 ``tables_decide_hsr_directed``          H, HR-1,      Each ring rule once in HSR-SAN with counts written by hand, then the
@@ -1409,6 +1411,11 @@ The HSR modes add these items.
   eviction in an HSR mode. ``dv/coverage_known_misses.txt`` lists 22, six of
   which ``top_hsr_errors`` has reached since it passes. The tables' branch
   coverage stands at 90.9 %, close to the floor.
+- The supervision transmitter's table request and frame output are not held
+  off while the core is in reset. A one-cycle core reset while either is
+  offered and not taken could withdraw it untaken, as the decision
+  pipeline's commit did before its fix. This was found by reading and no
+  test drives it.
 - 1,280 inserts of two sources with consecutive sequence numbers left 896
   valid entries of 1,024 in the min build and replaced 384, where an even
   spread over the banks would leave about 1,024, so such traffic uses about
