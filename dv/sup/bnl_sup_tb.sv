@@ -209,6 +209,8 @@ module bnl_sup_tb;
     if (rst) begin
       sup_rx.ready <= 1'b0;
       byte_count = 0;
+      expected.delete();
+      expected_sup_seq = '0;
     end else begin
       if (sup_rx.valid && sup_rx.ready) begin
         rx_word_t word;
@@ -241,8 +243,13 @@ module bnl_sup_tb;
         end
       end
       sup_rx.ready <= ($urandom_range(1, 100) <= out_ready_percent);
-      if (events.inc[BoxBase+int'(MIB_SUP_TX)]) sup_tx_count++;
     end
+  end
+
+  // The count of a frame whose last word was taken just before a reset comes
+  // in the reset cycle, so it is counted whatever the reset.
+  always @(posedge clk) begin
+    if (events.inc[BoxBase+int'(MIB_SUP_TX)] === 1'b1) sup_tx_count++;
   end
 
   // Events other than the supervision and silence counts are never raised.
@@ -320,6 +327,49 @@ module bnl_sup_tb;
   int round_count;
   int live_proxies;
   bit port2_only;  // the steps with both ring-port links down alone
+  bit reset_offers;  // the core resets with an offer waiting alone
+  int reset_cycles;
+  int offer_resets;
+
+  // RESET WITH AN OFFER WAITING
+  // The sink of one side holds its ready low until the offer has waited a few
+  // cycles, and the core is then reset for reset_cycles cycles. No offer may
+  // be shown while the reset is asserted, because it would vanish untaken at
+  // the edge that ends the reset.
+  task automatic reset_with_offer(input bit frame_side);
+    int waited;
+    int saved_ready;
+    int saved_out_ready;
+
+    saved_ready = ready_percent;
+    saved_out_ready = out_ready_percent;
+    if (frame_side) out_ready_percent = 0;
+    else ready_percent = 0;
+    cfg.cfg.sup_enable <= 1'b1;
+
+    waited = 0;
+    while (waited < 4) begin
+      @(posedge clk);
+      if (frame_side ? sup_rx.valid && !sup_rx.ready : table_op.req_valid && !table_op.req_ready)
+        waited++;
+      else waited = 0;
+    end
+
+    rst <= 1'b1;
+    repeat (reset_cycles) begin
+      @(posedge clk);
+      check(!sup_rx.valid && !table_op.req_valid, $sformatf(
+            "offer shown during a core reset (frame %b, table %b)", sup_rx.valid, table_op.req_valid
+            ));
+    end
+    rst <= 1'b0;
+    offer_resets++;
+
+    ready_percent = saved_ready;
+    out_ready_percent = saved_out_ready;
+    wait_cycles(2);
+    check(!sup_rx.valid && !table_op.req_valid, "offer shown after a core reset");
+  endtask
 
   localparam coarse_t Port2Interval = 16'd3;
 
@@ -335,7 +385,9 @@ module bnl_sup_tb;
     if (!$value$plusargs("out_ready=%d", out_ready_percent)) out_ready_percent = 80;
     if (!$value$plusargs("rounds=%d", round_count)) round_count = 4;
     if (!$value$plusargs("proxies=%d", live_proxies)) live_proxies = 5;
-    port2_only = $test$plusargs("port2_only");
+    port2_only   = $test$plusargs("port2_only");
+    reset_offers = $test$plusargs("reset_offers");
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 1;
 
     rst = 1'b1;
     cycle = 0;
@@ -367,7 +419,24 @@ module bnl_sup_tb;
     rst <= 1'b0;
     wait_cycles(10);
 
-    if (!port2_only) begin
+    if (reset_offers) begin
+      // One-cycle core resets with a table read, then a frame word, left waiting
+      for (int r = 0; r < 3; r++) begin
+        box_mode_e mode;
+        mode = (r == 1) ? MODE_HSR_PRP_A : MODE_PRP;
+        $display("BNL_STEP %0d reset with a table read waiting, mode %s", cycle, mode.name());
+        cfg.cfg.box_mode <= mode;
+        reset_with_offer(1'b0);
+        wait_rounds(round_count);
+        $display("BNL_STEP %0d reset with a frame word waiting, mode %s", cycle, mode.name());
+        reset_with_offer(1'b1);
+        wait_rounds(round_count);
+      end
+      drain();
+      check(offer_resets == 6, $sformatf("%0d of 6 resets with an offer waiting", offer_resets));
+    end
+
+    if (!port2_only && !reset_offers) begin
       // Every mode in turn, once switched while idle and once in mid-round
       $display("BNL_STEP %0d modes", cycle);
       cfg.cfg.sup_enable <= 1'b1;
@@ -404,71 +473,75 @@ module bnl_sup_tb;
     end
 
     // No round in HSR-SAN mode while both ring-port links are down
-    $display("BNL_STEP %0d ring links down", cycle);
-    cfg.cfg.box_mode   <= MODE_HSR_SAN;
-    cfg.cfg.sup_enable <= 1'b1;
-    wait_rounds(1);
-    link.up <= 4'b1100;
-    wait_cycles(1);
-    while (dut.round_busy || sup_rx.valid || expected.size() != 0) @(posedge clk);
-    rounds_before = rounds;
-    frames_before = frames;
-    wait_cycles(20 * tick_cycles);
-    check(rounds == rounds_before, "HSR-SAN round started with both ring-port links down");
-    check(frames == frames_before, "HSR-SAN frame sent with both ring-port links down");
-    link.up <= 4'b1101;
-    wait_rounds(round_count);
-    link.up <= 4'b0010;
-    wait_rounds(round_count);
-    link.up <= 4'b1111;
-
-    // Coupling modes with both ring-port links down and port 2 up
-    foreach (coupling_modes[m]) begin
-      $display("BNL_STEP %0d %s, ring links down, port 2 up", cycle, coupling_modes[m].name());
-      drain();
-      link.up <= 4'b1100;
-      cfg.cfg.box_mode <= coupling_modes[m];
-      cfg.cfg.sup_interval <= Port2Interval;
-      cfg.cfg.sup_enable <= 1'b1;
-      wait_cycles(1);
-      round_cycles.delete();
-      rounds_before = port2_rounds;
-      frames_before = interlink_frames;
-      port2_reads   = 0;
-      wait_rounds(round_count + 1);
-      drain();
-      check(
-          port2_rounds - rounds_before == round_count + 1, $sformatf(
-          "%0d of %0d rounds built for port 2 alone", port2_rounds - rounds_before, round_count + 1
-          ));
-      check(interlink_frames - frames_before == round_count + 1, $sformatf(
-            "%0d port 2 frames in %0d rounds", interlink_frames - frames_before, round_count + 1));
-      check(port2_reads == 0, $sformatf("%0d proxy reads with the ring down", port2_reads));
-      for (int r = 1; r < round_cycles.size(); r++) begin
-        check(round_cycles[r] - round_cycles[r-1] == int'(Port2Interval) * tick_cycles, $sformatf(
-              "rounds %0d cycles apart, %0d expected",
-              round_cycles[r] - round_cycles[r-1],
-              int'(Port2Interval) * tick_cycles
-              ));
-      end
-
-      // and none once port 2 is down as well
-      link.up <= 4'b1000;
-      cfg.cfg.sup_enable <= 1'b1;
-      wait_cycles(1);
-      rounds_before = rounds;
-      frames_before = frames;
-      wait_cycles(4 * int'(Port2Interval) * tick_cycles);
-      check(rounds == rounds_before, "round started with ring-port and port 2 links down");
-      check(frames == frames_before, "frame sent with ring-port and port 2 links down");
-      drain();
-      link.up <= 4'b1111;
-      cfg.cfg.sup_interval <= 16'd2;
+    if (!reset_offers) begin
+      $display("BNL_STEP %0d ring links down", cycle);
+      cfg.cfg.box_mode   <= MODE_HSR_SAN;
       cfg.cfg.sup_enable <= 1'b1;
       wait_rounds(1);
+      link.up <= 4'b1100;
+      wait_cycles(1);
+      while (dut.round_busy || sup_rx.valid || expected.size() != 0) @(posedge clk);
+      rounds_before = rounds;
+      frames_before = frames;
+      wait_cycles(20 * tick_cycles);
+      check(rounds == rounds_before, "HSR-SAN round started with both ring-port links down");
+      check(frames == frames_before, "HSR-SAN frame sent with both ring-port links down");
+      link.up <= 4'b1101;
+      wait_rounds(round_count);
+      link.up <= 4'b0010;
+      wait_rounds(round_count);
+      link.up <= 4'b1111;
+
+      // Coupling modes with both ring-port links down and port 2 up
+      foreach (coupling_modes[m]) begin
+        $display("BNL_STEP %0d %s, ring links down, port 2 up", cycle, coupling_modes[m].name());
+        drain();
+        link.up <= 4'b1100;
+        cfg.cfg.box_mode <= coupling_modes[m];
+        cfg.cfg.sup_interval <= Port2Interval;
+        cfg.cfg.sup_enable <= 1'b1;
+        wait_cycles(1);
+        round_cycles.delete();
+        rounds_before = port2_rounds;
+        frames_before = interlink_frames;
+        port2_reads   = 0;
+        wait_rounds(round_count + 1);
+        drain();
+        check(port2_rounds - rounds_before == round_count + 1, $sformatf(
+              "%0d of %0d rounds built for port 2 alone",
+              port2_rounds - rounds_before,
+              round_count + 1
+              ));
+        check(interlink_frames - frames_before == round_count + 1, $sformatf(
+              "%0d port 2 frames in %0d rounds", interlink_frames - frames_before, round_count + 1
+              ));
+        check(port2_reads == 0, $sformatf("%0d proxy reads with the ring down", port2_reads));
+        for (int r = 1; r < round_cycles.size(); r++) begin
+          check(round_cycles[r] - round_cycles[r-1] == int'(Port2Interval) * tick_cycles, $sformatf(
+                "rounds %0d cycles apart, %0d expected",
+                round_cycles[r] - round_cycles[r-1],
+                int'(Port2Interval) * tick_cycles
+                ));
+        end
+
+        // and none once port 2 is down as well
+        link.up <= 4'b1000;
+        cfg.cfg.sup_enable <= 1'b1;
+        wait_cycles(1);
+        rounds_before = rounds;
+        frames_before = frames;
+        wait_cycles(4 * int'(Port2Interval) * tick_cycles);
+        check(rounds == rounds_before, "round started with ring-port and port 2 links down");
+        check(frames == frames_before, "frame sent with ring-port and port 2 links down");
+        drain();
+        link.up <= 4'b1111;
+        cfg.cfg.sup_interval <= 16'd2;
+        cfg.cfg.sup_enable <= 1'b1;
+        wait_rounds(1);
+      end
     end
 
-    if (!port2_only) begin
+    if (!port2_only && !reset_offers) begin
       // Silence timers of ring ports A and B in an HSR mode
       $display("BNL_STEP %0d silence", cycle);
       cfg.cfg.box_mode   <= MODE_HSR_SAN;
@@ -500,11 +573,17 @@ module bnl_sup_tb;
           "MIB_SUP_TX counted %0d of %0d frames", sup_tx_count, frames));
     for (int m = 0; m < 4; m++) begin
       if (port2_only && m != int'(MODE_HSR_PRP_A) && m != int'(MODE_HSR_PRP_B)) continue;
+      if (reset_offers && m != int'(MODE_PRP) && m != int'(MODE_HSR_PRP_A)) continue;
       check(rounds_by_mode[m] >= round_count, $sformatf(
             "%0d rounds in mode %0d", rounds_by_mode[m], m));
     end
-    check(interlink_frames == rounds_by_mode[MODE_HSR_PRP_A] + rounds_by_mode[MODE_HSR_PRP_B],
-          "interlink frames differ from coupling rounds");
+
+    // A round cut short by a reset sends fewer frames than it called for, and
+    // the frames after each reset are compared one by one above.
+    if (!reset_offers) begin
+      check(interlink_frames == rounds_by_mode[MODE_HSR_PRP_A] + rounds_by_mode[MODE_HSR_PRP_B],
+            "interlink frames differ from coupling rounds");
+    end
     $display("BNL_INFO rounds=%0d frames=%0d interlink=%0d by_mode=%p", rounds, frames,
              interlink_frames, rounds_by_mode);
     if (errors == 0) $display("BNL_TEST_PASS");
