@@ -66,7 +66,10 @@ module bnl_sup_tx
   logic    [  MacW-1:0] fifo_head;
   logic                 fifo_empty;
 
-  assign req_valid = walking && (claimed != ClaimW'(FifoDepth));
+  // The walk stops only at the edge that samples the reset, so the read is
+  // held off while rst is asserted. A reset of one cycle would otherwise offer
+  // a read and withdraw it untaken.
+  assign req_valid = walking && (claimed != ClaimW'(FifoDepth)) && !rst;
   assign issue = req_valid && req_ready;
 
   always_comb begin
@@ -153,11 +156,12 @@ module bnl_sup_tx
   logic      [      SeqW-1:0] frame_seq;
   logic      [WordIndexW-1:0] word_index;
   logic                       advance;
+  logic                       out_loaded;
 
   assign own_frame = box_pending || interlink_pending;
   assign frame_start = !frame_active && (own_frame || !fifo_empty);
   assign fifo_pop = frame_start && !own_frame;
-  assign advance = frame_active && (!out_valid || out_ready);
+  assign advance = frame_active && (!out_loaded || out_ready);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -244,15 +248,18 @@ module bnl_sup_tx
     next_word.dest_mask = frame_interlink ? MaskInterlink : MaskLans;
   end
 
+  // The word is shown only outside reset, for the same reason as the read.
+  assign out_valid = out_loaded && !rst;
+
   always_ff @(posedge clk) begin
     if (rst) begin
-      out_valid  <= 1'b0;
+      out_loaded <= 1'b0;
       frame_sent <= 1'b0;
     end else begin
       if (advance) begin
-        out_valid <= 1'b1;
+        out_loaded <= 1'b1;
       end else if (out_ready) begin
-        out_valid <= 1'b0;
+        out_loaded <= 1'b0;
       end
       frame_sent <= out_valid && out_ready && out_word.last;
     end
