@@ -272,6 +272,10 @@ Test                                    Covers        Checks
                                                       port 2 is down too.
 ``sup_port2_ring_down``                 R5, H         The ring-down steps of ``sup_modes`` alone, output ready in 50% of
                                                       cycles.
+``sup_reset_offers``                    Reset         A one-cycle core reset while a table read and while a frame word
+                                                      waits with ready held low, in PRP and HSR-PRP-A. No valid is
+                                                      high during the reset, and every frame after it is compared.
+``sup_reset_offers_long``               Reset         The same with a three-cycle reset.
 ``sup_modes_stalls``                    R5, H         The same with the proxy table ready in 25% of cycles, the output in
                                                       20%, and 12 proxy entries.
 ``sup_modes_full_speed``                R5, H         The same with ready every cycle and a tick every 16 cycles.
@@ -1411,11 +1415,6 @@ The HSR modes add these items.
   eviction in an HSR mode. ``dv/coverage_known_misses.txt`` lists 22, six of
   which ``top_hsr_errors`` has reached since it passes. The tables' branch
   coverage stands at 90.9 %, close to the floor.
-- The supervision transmitter's table request and frame output are not held
-  off while the core is in reset. A one-cycle core reset while either is
-  offered and not taken could withdraw it untaken, as the decision
-  pipeline's commit did before its fix. This was found by reading and no
-  test drives it.
 - 1,280 inserts of two sources with consecutive sequence numbers left 896
   valid entries of 1,024 in the min build and replaced 384, where an even
   spread over the banks would leave about 1,024, so such traffic uses about
