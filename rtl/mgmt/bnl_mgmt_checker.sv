@@ -47,6 +47,11 @@ module bnl_mgmt_checker
     input logic     host_tx_ready,
     input tx_word_t host_tx_word,
 
+    // TABLE REQUESTS
+    input logic       table_req_valid,
+    input logic       table_req_ready,
+    input table_req_t table_req,
+
     // CONFIGURATION
     input logic    cfg_write,
     input logic    cfg_commit,
@@ -210,6 +215,13 @@ module bnl_mgmt_checker
   assert property (@(posedge clk) disable iff (rst || !checks_on)
       host_tx_valid && !host_tx_ready |=> host_tx_valid && $stable(
       host_tx_word
+  ));
+
+  // TABLE REQUESTS
+  table_req_held :
+  assert property (@(posedge clk) disable iff (rst || !checks_on)
+      table_req_valid && !table_req_ready |=> table_req_valid && $stable(
+      table_req
   ));
 
   // CONFIGURATION
