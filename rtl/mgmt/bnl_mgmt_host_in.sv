@@ -220,7 +220,10 @@ module bnl_mgmt_host_in
     end
   end
 
-  assign host_rx.valid = out_valid;
+  // The output register clears only at the edge that samples the reset, so the
+  // word is held off while rst is asserted. Ingress takes nothing in reset, and
+  // a word shown then would be withdrawn untaken.
+  assign host_rx.valid = out_valid && !rst;
   assign idle = !axis_open && !skid_valid && !out_valid && !frame_open && !terminate;
   assign host_rx.word = out_word;
 

@@ -452,7 +452,9 @@ module bnl_mgmt_regs
     end
   end
 
-  assign table_op.req_valid = table_state == TABLE_REQUEST;
+  // Held off in reset for the same reason as the host word, because the table
+  // access grants nothing while rst is asserted.
+  assign table_op.req_valid = table_state == TABLE_REQUEST && !rst;
   assign table_op.req = '{
           tbl: table_e'(table_select),
           op: table_operation,
