@@ -279,6 +279,13 @@ Test                                    Covers        Checks
 ``sup_modes_stalls``                    R5, H         The same with the proxy table ready in 25% of cycles, the output in
                                                       20%, and 12 proxy entries.
 ``sup_modes_full_speed``                R5, H         The same with ready every cycle and a tick every 16 cycles.
+``mgmt_reset_host_offer``               Reset         The whole management block with its checkers. A one-cycle core
+                                                      reset while a host word waits with ready held low. Nothing is
+                                                      offered during the reset, a cut host frame never reaches the
+                                                      core, and a new frame goes through after it.
+``mgmt_reset_table_offer``              Reset         The same with a register-started table read waiting
+                                                      (``table_req_held``), and ``TABLE_CONTROL`` not busy after it.
+``mgmt_reset_offers_long``              Reset         Both offers with a three-cycle reset.
 ``mgmt_commit_rule``                    H, HR-5       Commits refused with ports enabled and for a coupling mode with
                                                       net identifier 0, and the mode across core, bus and both resets.
 ``fwd_admit_modes``                     H, HR-1,      The destination masks of each mode, 4,000 answers per mode against
