@@ -774,6 +774,24 @@ tests were written from the interface note.
        ``top_worst_rate_short_host`` (10 of 11).
        ``top_oversubscribed``, whose copy with the old plusarg,
        ``top_oversubscribed_past_queues``, was removed
+   * - DR-55
+     - A one-cycle core reset comes right after the decision pipeline has
+       queued a commit that the buffer manager has not taken. The buffer
+       manager holds ready low in reset, the commit queue still shows valid
+       in the reset cycle and is empty in the next, so an offer vanishes
+       untaken. The same held for the supervision engine's table request
+       and frame output and for the management block's host stream and
+       table request. ``top_seq_core_reset`` found it in the decision
+       pipeline once a change of the testbench moved its stimulus, and the
+       others were then found by reading.
+     - medium
+     - Every handshake source holds its valid off while its reset is
+       asserted, as the buffer manager, the forwarding unit and the editor
+       already did. A hold assertion now watches the management block's
+       table request as well.
+     - ``tables_decide_reset_queued``, ``sup_reset_offers``,
+       ``mgmt_reset_host_offer``, ``mgmt_reset_table_offer`` (each failed
+       before the fix), ``top_seq_core_reset``
 
 HSR modes
 ---------
