@@ -42,6 +42,13 @@ ifeq ($(UNIT_MODULE),bnl_decide)
 export SETUP_SLACK_MARGIN = 30
 endif
 
+# The node table's repair keeps logic and pin order as synthesis wrote them,
+# because the cones that the repair rebuilds (242 in one layout) made the
+# equivalence proof of one netlist ten times longer (1,497 s against 145 s).
+ifeq ($(UNIT_MODULE),bnl_hash_table__9a0b3a11)
+export SKIP_PIN_SWAP = 1
+endif
+
 # Hooks
 export POST_MACRO_PLACE_TCL = $(BNL_SYN)macro_orient.tcl
 export PRE_CTS_TCL = $(BNL_SYN)time_resets.tcl
