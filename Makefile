@@ -147,9 +147,11 @@ formal-ci: formal
 # One model per testbench, shared by its tests. Each model is compiled with
 # COVERAGE_JOBS jobs, and its tests start on COVERAGE_JOBS runners as soon as
 # it is built. Leaving a test out can only lower the figures.
-# - The floor is taken on the default build. The min and max builds read the
-#   same RTL files at other sizes, and make test runs their tests in the
-#   simulator, so they are not built for coverage.
+# - The floor is taken on the default build. The max build reads the same RTL
+#   files at other sizes, and make test runs its tests in the simulator, so it
+#   is not built for coverage. The min build is, because its 1,024 drop
+#   entries are the cheapest way to a full drop table in each HSR mode, which
+#   three cover points need.
 # - The full skew test alone runs longer under coverage than the rest of the
 #   flow.
 # - Two long runs repeat the body of a test that stays in the coverage run, at
@@ -166,7 +168,7 @@ COVERAGE_BUILD ?= build/coverage
 COVERAGE_TESTS ?= dv/coverage_tests.list
 # Tests added by hand after the last pick, each with its reason.
 COVERAGE_ADDED ?= dv/coverage_tests_added.list
-COVERAGE_SKIP_FOLDERS ?= top_min top_max
+COVERAGE_SKIP_FOLDERS ?= top_max
 COVERAGE_SKIP ?= top_skew_full
 COVERAGE_SKIP_LONG ?= top_lan_b_fail_live_audit top_worst_rate_shared
 # Tests that fail under Verilator alone are reported without failing the run.
