@@ -1040,31 +1040,29 @@ count, is the timing sign-off (Known issues).
 ``make synth-check`` finds no path from an input pin to an output pin of
 either netlist.
 
-The rows above are of the tree before the HSR modes. Both targets were run
-again on earlier states of the HSR RTL. ``make synth`` ran before the port 2
-rule for ring unicasts in the coupling modes changed, and ``make synth-pnr``
-also before the tag read of the editor's shift stage and the insert of port
-2 frames changed. The earlier runs wrote one warning, that the tag read could
-pass the end of the tag. The shift stage now reads the tag through eight
-lanes, and the later ``make synth`` and ``make elab`` on both builds wrote no
-warning. ``make synth-check`` found no path from an input pin to an output
-pin of the earlier netlists.
+The rows above are of the tree before the HSR modes. With them, ``make
+synth`` ran on this tree's RTL and wrote no warning, and ``make synth-check``
+found no path from an input pin to an output pin of its netlist. ``make
+synth-pnr`` ran last on an earlier state of the HSR RTL, before the tag read
+of the editor's shift stage and the insert of port 2 frames changed. That
+run wrote one warning, that the tag read could pass the end of the tag. The
+shift stage now reads the tag through eight lanes, and ``make synth`` and
+``make elab`` on both builds write no warning.
 
 ============================================  =======  =========  ===========  ============  ==================
 Build, HSR modes                              Cells    Registers  Core slack   Ideal clocks  Make target
 ============================================  =======  =========  ===========  ============  ==================
-Full size, before the last change             491,469  119,224    24 ps        -220 ps       ``make synth``
+Full size, this tree                          490,638  119,234    23 ps        -188 ps       ``make synth``
 Place and route, earlier                      520,327  137,617    6 ps         -116 ps       ``make synth-pnr``
 ============================================  =======  =========  ===========  ============  ==================
 
 By the layout estimate the latest path of the full-size build runs from the
-decision pipeline's table request to the drop table's write line, and that
-of the place-and-route build from the pipeline's node operation kind to the
-node table's write line. With ideal clocks both builds miss on paths from
-the ingress arbiter's grant, as on the tree before the HSR modes. The
-full-size build misses into the arbiter's grant word, because its grant valid
-drives 78 loads, and the place-and-route build into the parser's tag check.
-The layouts are the timing sign-off.
+decision pipeline's node operation kind to the node table's write line, and
+the port clocks have at least 1,736 ps to spare. With ideal clocks the
+full-size build misses on paths of port 1's editor, from the PTP stage's
+frame offset to its output word and from the shift stage's tail to the
+sequencer. The editor's own layout met WC setup with 93 ps, and the layouts
+are the timing sign-off.
 
 ``make gate`` runs the full-size netlist with the ASAP7 cell models and our
 own models of the RAM macros (``dv/gate``). ``top_lan_to_interlink`` and
@@ -1130,27 +1128,35 @@ With the HSR modes, ``make pnr`` laid out the units again from syntheses of
 the HSR RTL, with the drop table under its new parameters (a three-bit
 payload). The buffer manager's RTL did not change for the HSR modes, but its
 descriptor is five bits wider. The timestamp unit was not laid out again,
-because its RTL did not change. The forwarding unit and the decision pipeline
-have changed since their rows were taken (the coupling port 2 rule for ring
-unicasts and its count), so their rows are of earlier RTL. The other rows
-stand for this tree. Wall times are left out, because each run was held to
-one to three cores of a shared machine.
+because its RTL did not change. The decision pipeline, the forwarding unit,
+the node table, the management block and the supervision engine were laid
+out last on the RTL of this tree (the node table and the forwarding unit on a
+tree whose RTL of them is this tree's). Two units take one setting of their
+own in ``syn/config.mk``. The decision pipeline's setup repair keeps 30 ps in
+hand, because the hold buffers that repair after global route puts on its
+table inputs otherwise took the setup slack of one path to -14 ps. The node
+table's layout swaps no pins and rebuilds no logic, which took the proof of
+one netlist from 1,497 s to 145 s. The other rows stand for this tree's RTL
+of their units. Synthesis draws a unit's cells anew whenever the design
+around it changes, so a new ``make pnr`` gives other netlists than the ones
+below. Wall times are left out, because each run was held to one to three
+cores of a shared machine.
 
 =============================  =======  ======  ==============  ==========  ===========  ==========  ===  ======
 Unit, HSR modes                  Cells  Macros  WC setup        WC hold     BC setup     BC hold     DRC  Result
 =============================  =======  ======  ==============  ==========  ===========  ==========  ===  ======
-``bnl_sup``                      2,604       0  275.4 / 0.0     26.9 / 0.0  690.4 / 0.0  31.8 / 0.0    0  pass
+``bnl_sup``                      2,575       0  183.2 / 0.0     27.1 / 0.0  269.8 / 0.0  32.7 / 0.0    0  pass
 ``bnl_ingress``                 14,104       0  14.7 / 0.0      42.6 / 0.0  183.0 / 0.0  30.7 / 0.0    0  pass
 ``bnl_port``, LAN A and B       21,341       0  606.1 / 0.0     21.4 / 0.0  817.9 / 0.0  23.3 / 0.0    0  pass
 ``bnl_port``, interlink         21,550       0  592.6 / 0.0     18.7 / 0.0  817.7 / 0.0  26.3 / 0.0    0  pass
 ``bnl_editor``                  36,590       0  93.3 / 0.0      50.0 / 0.0  209.1 / 0.0  22.7 / 0.0    0  pass
-``bnl_mgmt``                    40,901       2  64.8 / 0.0      46.0 / 0.0  217.5 / 0.0  7.9 / 0.0     0  pass
+``bnl_mgmt``                    38,428       2  16.7 / 0.0      47.1 / 0.0  183.8 / 0.0  10.5 / 0.0    0  pass
 drop table, 1,024 entries       51,383       8  63.0 / 0.0      45.1 / 0.0  582.5 / 0.0  21.8 / 0.0    0  pass
 ``bnl_bufmgr``, 64 KiB          83,873       9  27.4 / 0.0      45.9 / 0.0  192.5 / 0.0  0.9 / 0.0     0  pass
-``bnl_fwd``, earlier RTL        79,748       0  121.0 / 0.0     47.8 / 0.0  234.4 / 0.0  20.5 / 0.0    0  pass
+``bnl_fwd``                     79,865       0  61.8 / 0.0      55.4 / 0.0  206.2 / 0.0  25.2 / 0.0    0  pass
 proxy table, 512 entries        40,094       8  99.3 / 0.0      40.9 / 0.0  610.8 / 0.0  22.6 / 0.0    0  pass
-node table, 256 entries        113,144      16  50.4 / 0.0      43.0 / 0.0  588.4 / 0.0  19.5 / 0.0    0  pass
-``bnl_decide``, earlier RTL     42,877       6  29.8 / 0.0      26.8 / 0.0  218.8 / 0.0  18.4 / 0.0    0  pass
+node table, 256 entries        115,979      16  108.0 / 0.0     40.6 / 0.0  612.1 / 0.0  9.7 / 0.0     0  pass
+``bnl_decide``, no tables       42,328       6  73.7 / 0.0      26.2 / 0.0  210.8 / 0.0  17.7 / 0.0    0  pass
 =============================  =======  ======  ==============  ==========  ===========  ==========  ===  ======
 
 The buffer manager meets BC hold by 0.9 ps, against 6.5 ps before the HSR
@@ -1206,30 +1212,33 @@ flip-flops, which the proof has to find without hints.
 
 The rows above are of the tree before the HSR modes. With the HSR modes,
 ``make eq`` proved the laid-out netlists below equal to their RTL, each from
-power-up. The proof of ``decide``, with the three tables as black boxes,
-passed for the first time, on a layout of the pipeline's RTL before the
-insert of port 2 frames changed. The layout of the later pipeline above was
-not proved, and the pipeline and the forwarding unit have changed again
-since, so no proof of either holds for this tree. The node table's proof gave
-no answer: one compare point stayed undecided when its budget ran out after
-2,391 s on one thread, with no difference found. Its module and parameters
-are the ones proved in 137 s before the HSR modes.
+power-up, except the decision pipeline. Its proof from power-up gave no
+answer on its layout of the PRP-side mark (the row marked earlier, "no
+relation between the registers was found", 485 s), and so did the same proof of its synthesized netlist
+before layout (631 s), as four proofs had on the tree before the HSR modes.
+Its proof from two cycles of reset, with the registers that no reset sets
+chosen after the reset, passed on the layout of this tree's RTL (row below).
+That claims equality for every run that starts with a reset, which is less
+than the proof from every power-up. The node table's proof time followed its
+layout (361 s, 1,497 s and, on an earlier layout, no answer in 2,391 s)
+before its layout setting above.
 
 ====================  ===============================================  ================  ============  =======
 Unit, HSR modes       Module and parameters                            Netlist SHA-256   Result        Time
 ====================  ===============================================  ================  ============  =======
-``sup``               ``bnl_sup``                                      ``fbabfb85ed81``  pass          3 s
+``sup``               ``bnl_sup``                                      ``e8a14cfff12a``  pass          2 s
 ``ingress``           ``bnl_ingress``                                  ``a256db9c63ce``  pass          11 s
 ``port_lan``          ``bnl_port__30a1cd59``, PortIndex=0 and 1        ``424707243c82``  pass          90 s
 ``port_interlink``    ``bnl_port__2878cced``, PortIndex=2              ``2d27d04e9303``  pass          31 s
 ``editor``            ``bnl_editor``                                   ``3cd57d432475``  pass          53 s
-``mgmt``              ``bnl_mgmt``                                     ``1d05cff3322d``  pass          54 s
+``mgmt``              ``bnl_mgmt``                                     ``705377cf4058``  pass          19 s
 ``drop_table``        ``bnl_hash_table__767cb4bf``, 1,024 entries      ``189ff9edfbd8``  pass          120 s
 ``bufmgr``            ``bnl_bufmgr``                                   ``21032b9094d0``  pass          132 s
-``fwd``, earlier RTL  ``bnl_fwd``                                      ``26e3d0a8fcef``  pass          140 s
+``fwd``               ``bnl_fwd``                                      ``901a082b6145``  pass          49 s
 ``proxy_table_full``  ``bnl_hash_table__3031a82d``, 512 entries        ``78fd6d91f155``  pass          30 s
-``node_table``        ``bnl_hash_table__9a0b3a11``, 256 entries        ``7878982afe0b``  no answer     2,391 s
-``decide``, earlier   ``bnl_decide``, tables as black boxes            ``88c529c30c2e``  pass          1,440 s
+``node_table``        ``bnl_hash_table__9a0b3a11``, 256 entries        ``d4f66b827ec8``  pass          145 s
+``decide``, earlier   ``bnl_decide``, tables as black boxes            ``1b45f22dfc5b``  no answer     485 s
+``decide``, reset     the same, from two reset cycles                  ``676e6baff734``  pass          365 s
 ====================  ===============================================  ================  ============  =======
 
 Proof from reset
@@ -1339,10 +1348,11 @@ without failing. Items marked (release) block the release.
   and indexed writes of a key held elsewhere (simulated only).
 - No proof covers the release of a handle or loss in the crossing FIFOs,
   because no such job is written.
-- ``make eq`` fails on the decision pipeline (release), because four proofs,
-  from power-up and after reset cycles, ended with no answer. With the HSR
-  modes one proof passed, on a netlist from before the pipeline's last RTL
-  change.
+- ``make eq`` fails on the decision pipeline, because its proof from
+  power-up finds no relation between the registers of netlist and RTL (no
+  answer on the layout of this tree's RTL and on two earlier ones). Its
+  proof from two reset cycles passes on this tree's layout, which covers
+  every run that starts with a reset but not every power-up state.
 - The decision pipeline's ports to its tables take the unit budget of
   ``syn/bnl_unit.sdc``, unchecked against the tables' real times, and ``make
   pnr`` lays out the 512-entry proxy table beside a pipeline built for 128.
@@ -1356,9 +1366,9 @@ without failing. Items marked (release) block the release.
 - The whole block has not been laid out, because it is far above 40,000 cells,
   so paths between units, the tables' ports to the decision pipeline among
   them, are timed by synthesis alone.
-- The ideal-clock count of ``make synth`` misses by 212 ps from the ingress
-  arbiter's grant to the parser, and that of ``make synth-pnr`` by 130 ps at
-  the audit countdown. The unit layouts are the timing sign-off, and a path
+- The ideal-clock count of ``make synth`` misses by 188 ps in port 1's
+  editor, from the PTP stage's frame offset to its output word, and that of
+  ``make synth-pnr`` (on an earlier HSR state) by 116 ps. The unit layouts are the timing sign-off, and a path
   that fails in a layout is pipelined in the RTL.
 - ``make eq-reset`` gives no pass, because the proofs from reset ended with no
   answer or are untraced. ``make eq`` from power-up is the equivalence
@@ -1411,11 +1421,10 @@ The HSR modes add these items.
   has one SAN record of one node.
 - The ring model settles the fate of a copy when it leaves the box or a
   node, so a break set while a copy is in flight does not affect that copy.
-- The forwarding unit and the decision pipeline changed after their last
-  layouts (the coupling port 2 rule for ring unicasts), so no layout or
-  equivalence proof of either holds for this tree, and the node table's
-  proof gave no answer (release). ``make gate-pnr`` and ``make eq-reset``
-  have not been run with the HSR modes.
+- ``make synth-pnr``, ``make gate`` and ``make gate-pnr`` have not been run
+  on this tree's RTL, and ``make eq-reset`` not with the HSR modes (the
+  decision pipeline's proof from reset above ran through ``make eq`` with
+  its reset settings).
 - 16 HSR cover points are missed (Coverage figures), because no test sends
   untagged or mismatched ring frames in the coupling modes, lets a ring copy
   return to its own port or fills the drop table there, or counts an
