@@ -983,34 +983,37 @@ Block        99.1 % (4,266 of 4,303)   96.3 % (11,070 of 11,492)
 ===========  ========================  ===========================
 
 These figures are of the tree before the HSR modes. With the HSR modes,
-``make coverage`` ran the 44 picked tests and ``top_commit_max_len`` from
-``dv/coverage_tests_added.list`` on this tree. All 45 tests passed under
-Verilator and every unit met the floor:
+``make coverage`` ran the 44 picked tests and the seven of
+``dv/coverage_tests_added.list``, three of them on the min build, whose 1,024
+drop entries fill in a short run. All 51 tests passed under Verilator and
+every unit met the floor:
 
 ===========  ========================  ===========================
 Unit         Lines                     Branches
 ===========  ========================  ===========================
-``bufmgr``   99.5 % (750 of 754)       98.3 % (3,357 of 3,414)
+``bufmgr``   99.5 % (750 of 754)       98.4 % (3,558 of 3,615)
 ``cdc``      100.0 % (128 of 128)      99.6 % (704 of 707)
-``common``   100.0 % (7 of 7)          98.2 % (111 of 113)
+``common``   100.0 % (7 of 7)          98.0 % (144 of 147)
 ``editor``   99.8 % (402 of 403)       96.4 % (2,087 of 2,166)
-``fwd``      99.7 % (292 of 293)       99.0 % (289 of 292)
+``fwd``      99.3 % (294 of 296)       98.0 % (290 of 296)
 ``ingress``  99.0 % (385 of 389)       98.6 % (410 of 416)
 ``mac``      98.8 % (580 of 587)       95.7 % (1,350 of 1,410)
-``mgmt``     96.7 % (758 of 784)       96.9 % (286 of 295)
+``mgmt``     96.7 % (768 of 794)       97.3 % (289 of 297)
 ``port``     100.0 % (5 of 5)          100.0 % (24 of 24)
 ``sup``      100.0 % (177 of 177)      99.5 % (440 of 442)
-``tables``   99.4 % (1,128 of 1,135)   90.9 % (6,045 of 6,651)
-``top``      100.0 % (9 of 9)          100.0 % (2 of 2)
+``tables``   99.3 % (1,133 of 1,141)   90.8 % (6,530 of 7,190)
+``top``      100.0 % (14 of 14)        100.0 % (4 of 4)
 ``tsu``      100.0 % (44 of 44)        100.0 % (10 of 10)
-Block        98.9 % (4,665 of 4,715)   94.8 % (15,115 of 15,942)
+Block        98.9 % (4,687 of 4,739)   94.7 % (15,840 of 16,724)
 ===========  ========================  ===========================
 
-281 of 297 cover points were hit. The 16 missed are HSR points listed in
-``dv/coverage_known_misses.txt``, each with the test it lacks, so the test
-plan's cover points are not all reached. The tables' branches stand close to
-the floor. On two cores the run took 79 CPU seconds to verilate, 1,254 for
-the C++ build and 1,060 for the runs.
+296 of 299 cover points were hit. The three missed are a port 2 copy
+joining the entry of a ring copy at the top level, in each coupling mode,
+listed in ``dv/coverage_known_misses.txt`` (Known issues). The run was of
+this tree before they were listed there, so it failed on them, and it ran
+alone on two cores (Run time of CI). It took 2,074 s, of which 140 CPU seconds to verilate, 2,138 for the C++ builds
+(774 of them for the min model) and 1,598 for the runs. The tables' branches
+stand close to the floor.
 
 Synthesis and netlist simulation
 --------------------------------
