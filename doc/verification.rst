@@ -1283,20 +1283,41 @@ the waived rows run outside CI. ``make test`` alone takes 2,264 s on two
 cores, because the top-level tests take about 4,000 CPU seconds and most of
 them measure a target or carry a length whose reason stands in ``tests.list``.
 
-The table above is of the tree before the HSR modes. With them we ran
-``.ci/run`` the same way on a clean clone of this tree as it stood before
-the cover module's fix below and the last document changes, with nothing else on the machine but an
-equivalence proof held to other cores, and in its last seven minutes a
-coverage run on two other cores. It took 4,908 s (81.8 min): lint and
-elaboration 53 s, ``make test`` 2,736 s (276 tests, 5,455 CPU s),
-``make coverage`` 1,501 s (2,372 CPU s) with ``make formal`` beside it in
-778 s, and ``make mutants-ci`` 546 s (913 CPU s, 45 killed and M35 proved
-equivalent). ``make coverage`` failed there, because the through-unicast
-bins of the two coupling modes could no longer be hit once the coupling
-modes stopped holding unicasts back. The cover module now counts a through
-unicast in HSR-SAN alone, and ``make coverage`` on two cores of this tree
-then passed in 1,305 s (2,393 CPU s), with the figures of Coverage figures
-and 281 of 297 cover points hit.
+The table above is of the tree before the HSR modes. With them, an earlier
+HSR tree took 4,908 s (81.8 min) in a run of ``.ci/run`` made the same way,
+with ``make test`` at 2,736 s (5,455 CPU s).
+
+Since then the test runner runs one test of each model alone before the
+others start, so that the simulator builds each model and its linked form
+with no run beside it, and then starts the rest longest first by the CPU
+seconds of ``dv/test_seconds.json`` (written by ``make test-seconds``). We
+ran ``.ci/run`` on a clean clone of this tree before the last fixes (the
+reset gating of the supervision and management outputs, the min build in
+``make coverage`` and the known misses) with an empty ``HOME`` on two cores
+of an eight-core machine, while layouts, proofs and simulations ran on the
+other six. It took 4,500 s and failed, because ``make coverage`` stopped at
+once on an option that skipped the min-build tests of its list. Its stages:
+
+=======================  ======================  ===============
+Stage of ``make ci``     Two cores, wall         CPU s
+=======================  ======================  ===============
+``make lint``, ``elab``  41 s                    not taken apart
+``make test``            3,146 s                 6,194
+``make coverage``        failed at 0 s           none
+``make formal``          479 s, alone            not taken apart
+``make mutants-ci``      835 s                   1,618
+=======================  ======================  ===============
+
+``make test`` ran 290 tests (289 passed, ``top_seq_restart`` failed as
+listed). Every model had its linked form after the first phase, but eight
+of 28 lost it later, the default top-level model by the end of its first
+long test, so most top-level tests ran in the slower form (tools/README.rst).
+``make coverage`` with the fixed option ran alone on two other cores of the
+same machine in 2,074 s. In ``make mutants-ci`` M53 took 257 s to its cycle
+watchdog under ``top_host``, and on this tree ``mgmt_reset_host_offer``
+kills it in 3 CPU s. With coverage in place of the formal stage beside it,
+the stages add up to about 6,100 s (102 min), and to about 97 min with
+M53's cheaper killer, against 60. The run time of CI is a missed target.
 
 Known issues
 ------------
@@ -1362,8 +1383,10 @@ without failing. Items marked (release) block the release.
 - 112 cover points rest on one picked test each, so a change of such a
   test's stimulus can make ``make coverage`` fail until ``make
   coverage-full`` and ``make coverage-pick`` pick the list again.
-- Under memory pressure the simulator builds a slower form of a model, which
-  takes two to three times the CPU time. ``make test`` names such entries.
+- The simulator drops the linked form of a model after runs that waited for
+  a core, and the later tests of that model then take two to three times
+  the CPU time. Building each model alone first does not prevent it, and
+  ``make test`` names such entries at its end.
 - The forwarding unit is laid out at the reduced size, because its full-size
   run left thousands of M4 spacing violations.
 - The whole block has not been laid out, because it is far above 40,000 cells,
@@ -1377,9 +1400,10 @@ without failing. Items marked (release) block the release.
   answer or are untraced. ``make eq`` from power-up is the equivalence
   sign-off.
 - No test times the cycle in which the audit takes up a committed interval.
-- ``.ci/run`` took 81.8 minutes on two cores with the HSR modes (71.3
-  before them), against 60 (release). Most of it is ``make test``, 2,736 s
-  (Run time of CI).
+- ``.ci/run`` takes about 97 minutes on two cores by its stages on this
+  tree (81.8 measured whole on an earlier HSR tree, 71.3 before the HSR
+  modes), against 60. Most of it is ``make test``, 3,146 s, in the
+  simulator's slower form, and ``make coverage``, 2,074 s (Run time of CI).
 
 The HSR modes add these items.
 
@@ -1428,12 +1452,12 @@ The HSR modes add these items.
   on this tree's RTL, and ``make eq-reset`` not with the HSR modes (the
   decision pipeline's proof from reset above ran through ``make eq`` with
   its reset settings).
-- 16 HSR cover points are missed (Coverage figures), because no test sends
-  untagged or mismatched ring frames in the coupling modes, lets a ring copy
-  return to its own port or fills the drop table there, or counts an
-  eviction in an HSR mode. ``dv/coverage_known_misses.txt`` lists 22, six of
-  which ``top_hsr_errors`` has reached since it passes. The tables' branch
-  coverage stands at 90.9 %, close to the floor.
+- Three cover points are missed (Coverage figures): a port 2 copy joining
+  the drop entry of a ring copy, at the top level, in each coupling mode. No
+  test of the coverage run sends that order, and the random orders that
+  reached it on an earlier tree moved with a testbench change.
+  ``tables_decide_hsr_directed`` checks the order at the unit. The tables'
+  branch coverage stands at 90.8 %, close to the floor.
 - 1,280 inserts of two sources with consecutive sequence numbers left 896
   valid entries of 1,024 in the min build and replaced 384, where an even
   spread over the banks would leave about 1,024, so such traffic uses about
@@ -1451,13 +1475,9 @@ Release
 Release 1.0 is not tagged. Every feature of the requirements is present, and
 every planted fault but the two waived rows runs in CI. These items block it:
 
-- the layouts and equivalence proofs (``make pnr``, ``make eq``) of the
-  forwarding unit and the decision pipeline on this tree, and the
-  equivalence proof of the node table, which gave no answer with the HSR
-  modes. The decision pipeline's proof passed for the first time on an
-  earlier state of the HSR RTL.
-- the run time of CI, 81.8 minutes on two cores against 60 with the HSR
-  modes (71.3 before them)
+- the run time of CI, about 97 minutes on two cores against 60
+- ``make eq`` on the decision pipeline, whose proof from power-up gives no
+  answer. Its proof from reset passes.
 
 The other known issues do not block the release, each for the reason given
 in its line.
