@@ -1318,6 +1318,9 @@ watchdog under ``top_host``, and on this tree ``mgmt_reset_host_offer``
 kills it in 3 CPU s. With coverage in place of the formal stage beside it,
 the stages add up to about 6,100 s (102 min), and to about 97 min with
 M53's cheaper killer, against 60. The run time of CI is a missed target.
+``make test`` of this tree, run on six cores of the same machine, passed 294
+of 295 tests (``top_seq_restart`` as listed) in 925 s and 5,233 CPU s, with
+three of its models in the slower form.
 
 Known issues
 ------------
