@@ -251,7 +251,6 @@ module bnl_top_checker
     initial rx_idle = QuietPortCycles;
 
     logic armed;
-    logic started;
     int unsigned starts;
     int unsigned written;
     int unsigned queried;
@@ -292,7 +291,6 @@ module bnl_top_checker
         if (!armed) begin
           if (drained) begin
             armed <= 1'b1;
-            started <= 1'b1;
             starts <= starts + 1;
             written <= rx_ended;
             queried <= 0;
@@ -317,7 +315,6 @@ module bnl_top_checker
 
     initial begin
       armed = 1'b0;
-      started = 1'b0;
       starts = 0;
       source_bytes = 0;
       awaiting = 0;
@@ -347,8 +344,8 @@ module bnl_top_checker
           "bnl_top_checker: port %0d at most %0d frames past its queues (bound %0d%s), %0d admissions timed of %0d frames received (%s, %0d starts), latest %0d port cycles after the last word",
           p, past_queues_max, bound, errored ? ", checked until an uncorrectable read" : "",
           checked, rx_ended,
-          !started ? "never matched" : armed ? "matched to the end" : "matching dropped", starts,
-          latency_max);
+          starts == 0 ? "never matched" : armed ? "matched to the end" : "matching dropped",
+          starts, latency_max);
     end
 
     // The message reads the sampled values, as the counts have moved on by then.
