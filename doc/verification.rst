@@ -28,9 +28,8 @@ Component                         Job
 ``bnl_axil_master``               Read and write server processes, every response checked, background reads across resets.
 ``bnl_axis_source``               Host frames in with random ``tvalid`` gaps.
 ``bnl_axis_sink``                 Host frames out with random ``tready`` backpressure.
-``bnl_ref_model``                 The frames at each egress port with trailers, tags and sequence numbers, and the
-                                  counters, in every box mode. Its scoreboards check order per source and class and
-                                  count losses and duplicates against the invariants.
+``bnl_ref_model``                 The frames at each egress port with trailers, tags and numbers, and the counters, in
+                                  every box mode. Scoreboards check order per source and class, losses and duplicates.
 ``bnl_ring_model``                The HSR ring behind ring ports A and B. Its nodes tag, send both copies, remove their
                                   own frames and take their unicasts, over links with delay, loss and breaks. In the
                                   coupling modes one node is the partner RedBox with the other LAN's PRP copies.
@@ -85,18 +84,15 @@ H            A rule of the HSR modes in the interface note
 Unit tests
 ~~~~~~~~~~
 
-The hardest units have testbenches of their own, each in its folder of
-``dv``, and ``dv/formal`` runs proof harnesses in simulation.
-
 ===========  ========================================================================================================================
 Unit         Tests (covers) and checks
 ===========  ========================================================================================================================
-Tables       ``secded_flips`` (R4) every single and double-bit flip of the codec. ``tables_engine_random`` (R2, DR-30) the engine
-             against a model of its banks. ``tables_engine_full_sets`` (R2, DR-13) full candidate sets, the oldest entry replaced.
-             ``tables_engine_ecc`` (R4, DR-38) single and double-bit errors with scrubbing. ``tables_engine_same_key`` (C1) one key
-             in consecutive slots. ``tables_engine_same_set`` (C1, DR-37, DR-38) flipped write-backs, 1,000 operations through the
-             bypass. ``tables_engine_age_tick`` (DR-35) no entry stamped after the compare reading it. ``tables_engine_first_insert``
-             (DR-39) bypassed hits on a set's first write.
+ECC, tables  ``secded_flips`` (R4) every single and double-bit flip of the SECDED codec. ``tables_engine_random`` (R2, DR-30) the
+             engine against a model of its banks. ``tables_engine_full_sets`` (R2, DR-13) full candidate sets, the oldest entry
+             replaced. ``tables_engine_ecc`` (R4, DR-38) single and double-bit errors with scrubbing. ``tables_engine_same_key`` (C1)
+             one key in consecutive slots. ``tables_engine_same_set`` (C1, DR-37, DR-38) flipped write-backs, 1,000 operations
+             through the bypass. ``tables_engine_age_tick`` (DR-35) no entry stamped after the compare reading it.
+             ``tables_engine_first_insert`` (DR-39) bypassed hits on a set's first write.
 Decision     ``tables_decide_random`` (R2, DR-30) the pipeline and tables against a behavioural model. ``tables_decide_back_to_back``
              (C1) copies back to back, commit stalled. ``tables_decide_congestion`` (DR-3) 30% of copies refused by admission.
              ``tables_decide_one_node`` (R2) one node at high skew. ``tables_decide_out_of_window`` (R2) a window of 5 at a skew of
@@ -121,17 +117,17 @@ Decision     ``tables_decide_random`` (R2, DR-30) the pipeline and tables agains
              ``tables_decide_commit_stall_pairs`` (DR-34) with the commit ready one cycle in ten. ``tables_decide_host_burst``
              (DR-36) with one SAN, at least 14 per 100 cycles. ``tables_decide_reset_lan`` (Reset) a core reset among LAN records,
              ``tables_decide_reset_proxy`` (Reset, DR-18) among interlink and host records, ``tables_decide_reset_queued`` (Reset) of
-             one cycle right after a commit is queued, which it withdraws. ``tables_decide_smallest``, ``tables_decide_largest`` (P)
-             the smallest and largest table sizes. ``tables_decide_hsr_directed`` (H, HR-1, HR-4) each ring rule in HSR-SAN, then the
-             coupling cases (own PathId and net identifier, the third arrival bit, a port 2 repeat, a host refusal).
-             ``tables_decide_hsr_random`` (H) ring copies with skew, loss, repeats, own, PTP, supervision, untagged and mismatched
-             frames, port 2 and host records and refusals against a sequential model, the tables read back, in HSR-PRP-A in
-             ``tables_decide_hsr_random_prp_a`` and in HSR-PRP-B, no gaps or stalls, in ``tables_decide_hsr_random_prp_b``.
-             ``tables_decide_hsr_full_set`` (HR-2) the oldest way replaced whatever its mask, counted below ``RING_HOLD``, a join
-             keeping the first time. ``tables_decide_hsr_mode_change`` (H) node and drop tables emptied by a ``BOX_MODE`` change, the
-             proxy table kept. ``tables_decide_hsr_ecc`` (H, R4) a double-bit error in copy A's entry, copy B a miss.
-             ``tables_decide_hsr_rate`` (H) at least 6 ring records per 100 cycles. ``tables_decide_hsr_line_rate`` (H) three ports
-             at line rate and the host, each record within 100 cycles.
+             one cycle right after a commit is queued, which must be withdrawn with the reset. ``tables_decide_smallest``,
+             ``tables_decide_largest`` (P) the smallest and largest table sizes. ``tables_decide_hsr_directed`` (H, HR-1, HR-4) each
+             ring rule in HSR-SAN, then the coupling cases (own PathId and net identifier, the third arrival bit, a port 2 repeat, a
+             host refusal). ``tables_decide_hsr_random`` (H) ring copies with skew, loss, repeats, own, PTP, supervision, untagged
+             and mismatched frames, port 2 and host records and refusals against a sequential model, the tables read back, in
+             HSR-PRP-A in ``tables_decide_hsr_random_prp_a`` and in HSR-PRP-B, no gaps or stalls, in
+             ``tables_decide_hsr_random_prp_b``. ``tables_decide_hsr_full_set`` (HR-2) the oldest way replaced whatever its mask,
+             counted below ``RING_HOLD``, a join keeping the first time. ``tables_decide_hsr_mode_change`` (H) node and drop tables
+             emptied by a ``BOX_MODE`` change, the proxy table kept. ``tables_decide_hsr_ecc`` (H, R4) a double-bit error in copy A's
+             entry, copy B a miss. ``tables_decide_hsr_rate`` (H) at least 6 ring records per 100 cycles.
+             ``tables_decide_hsr_line_rate`` (H) three ports at line rate and the host, each record within 100 cycles.
 Buffer       ``bufmgr_random`` (R1, I3) random traffic against models of the neighbours. ``bufmgr_backpressure`` (R1) backpressure on
              every handshake. ``bufmgr_exhaustion`` (R1) the egress stopped for 40,000 cycles. ``bufmgr_min_frame_rate`` (R1) 60-byte
              frames through one reader at line rate. ``bufmgr_dual_lan_release`` (DR-5) frames owed to both LANs.
@@ -151,9 +147,9 @@ MAC          ``mac_rx_align`` (R1) every start and terminate lane, length limits
              in mid-frame. ``mac_ptp`` (R6, DR-10) the one-step correction on both lanes. ``mac_latency`` (T3) unloaded latency each
              way. ``mac_random`` (R1) random lengths, gaps, errors and backpressure. ``mac_resets`` (Reset, DR-7) resets of each
              side, a transfer in the first cycle after. ``mac_reset_burst`` (Reset, DR-7) bursts of resets. ``mac_reset_uncounted``
-             (Reset) no statistics record for a cut frame. ``mac_random_b``, ``mac_resets_b``, ``mac_reset_burst_b`` a second seed.
-             ``mac_jitter_random``, ``mac_jitter_resets``, ``mac_jitter_reset_burst`` (DR-7) late-resolving synchronizers.
-             ``mac_random_start_random``, ``mac_random_start_resets`` (Start) a random initial state.
+             (Reset) no statistics record for a cut frame. ``mac_random_b``, ``mac_resets_b``, ``mac_reset_burst_b`` (R1, Reset,
+             DR-7) a second seed. ``mac_jitter_random``, ``mac_jitter_resets``, ``mac_jitter_reset_burst`` (DR-7) late-resolving
+             synchronizers. ``mac_random_start_random``, ``mac_random_start_resets`` (Start) a random initial state.
 CDC, TSU     The crossing FIFO under random resets (DR-19) with a fast writer (``cdc_fifo_fast_write``), a fast reader
              (``cdc_fifo_fast_read``), clocks 3% apart (``cdc_fifo_near_equal``), two near the core's (``cdc_fifo_core_pair``), and
              the same with late synchronizers (``cdc_fifo_jitter_fast_write``, ``cdc_fifo_jitter_fast_read``,
@@ -164,9 +160,8 @@ Ingress      ``ingress_bound_random`` (DR-45) the bound harness, 200,000 cycles 
              formats (tags behind VLAN tags, size mismatches, PTP and supervision behind a tag, trailer ports and lengths),
              ``ingress_parse_back_to_back`` (H) a word per cycle, ``ingress_parse_interleaved`` (H) sources interleaved,
              ``ingress_parse_short_limit`` (H, HR-3) ``MAX_LEN[2]`` at 1,000 bytes.
-Forwarding   ``fwd_admit_modes`` (H, HR-1, HR-4) the destination masks, 4,000 answers per mode. ``fwd_admit_rules`` (H) with the
-             forwarding proof's checker. ``decide_drop_rules``, ``decide_drop_rules_prp_a`` (H) ``tables_decide_hsr_random`` with the
-             drop write-back proof's checker.
+Forwarding   ``fwd_admit_modes`` (H, HR-1, HR-4) 4,000 destination masks per mode. ``fwd_admit_rules`` (H) with the proof's checker.
+             ``decide_drop_rules``, ``decide_drop_rules_prp_a`` (H) ``tables_decide_hsr_random`` with the drop proof's checker.
 Editor       Each runs per box mode, ``MODE`` being ``prp``, ``hsr_san``, ``hsr_prp_a`` or ``hsr_prp_b`` (H). ``editor_MODE_sweep``
              every stored length from 60 bytes with 0 to 2 VLAN tags, byte for byte. ``editor_MODE_random`` idle cycles, 70% ready,
              5% errors, 20% PTP. ``editor_MODE_ptp`` (R6) the correctionField moved with the tag, residence added.
@@ -223,8 +218,7 @@ Sequence     ``top_seq_wrap`` (C2, DR-12) a wrap with loss on LAN B. ``top_fast_
              ``top_both_lose_window_1`` (I1, DR-41) 1% loss on each LAN, a wrap and a restart, at ``SEQ_WINDOW`` 1 in the second.
 Tables       ``top_relearn`` (DR-49) a node removed with live entries. ``top_tables_full`` (I1) an eighth more nodes than entries,
              second copies counted. ``top_node_forget`` (R2) ``NODE_FORGET`` at 1. ``top_drop_forget_limit`` (R2, DR-49)
-             ``DROP_FORGET`` held at 15,872 ticks. ``top_drop_forget`` (R2) at 2 ticks. ``top_proxy_forget`` (R5) ``PROXY_FORGET`` at
-             1.
+             ``DROP_FORGET`` held at 15,872 ticks. ``top_drop_forget`` (R2) 2 ticks. ``top_proxy_forget`` (R5) ``PROXY_FORGET`` at 1.
 Load         ``top_worst_rate`` (DR-21, DR-53) a DAN, a SAN and the host at line rate, no overflow or loss. ``top_worst_rate_shared``
              (DR-21) the host as the interlink's SAN. ``top_worst_rate_short_host`` (DR-36, DR-45) 20-byte host frames.
              ``top_host_phase`` (DR-45) one-line host frames at 16 phases. ``top_admission_first_copy`` (DR-3) copy A refused, copy B
@@ -282,8 +276,8 @@ Min, max     The main path (``top_min_lan_to_interlink``, ``top_min_interlink_to
              ``top_max_ecc_buffer_double``, P, C4), ``top_oversubscribed`` (``top_min_oversubscribed``, P, DR-25,
              ``top_max_oversubscribed``, P) and ``top_hsr_san`` with 40 frames per step (``top_min_hsr_ring``, ``top_max_hsr_ring``,
              P, H). ``top_min_skew_evict`` (P, DR-25) 2,048 frames of skew on 1,024 entries. ``top_min_hsr_drop_full_san``,
-             ``top_min_hsr_drop_full_prp_a``, ``top_min_hsr_drop_full_prp_b`` (P, HR-2) 1,280 inserts into 1,024 drop entries in each
-             HSR mode, counted replacements checked.
+             ``top_min_hsr_drop_full_prp_a``, ``top_min_hsr_drop_full_prp_b`` (P, HR-2) 1,280 inserts into 1,024 drop entries, the
+             counted replacements checked.
 Long         ``top_max_skew_line_rate`` (P, T1) 4,000 frames of skew on the max build. ``top_seq_wrap_twice`` (C2, DR-28) 140,000
              frames. ``top_skew_full_long`` (T1) 12,000 frames, 8,000 at full skew.
 ===========  ========================================================================================================================
@@ -303,11 +297,10 @@ cycles of the frame's last word, and the frames past a port's queues are
 bounded by the depths of its egress path, 8 on a LAN and 9 on the interlink
 while every stored frame has 49 bytes or more. ``bnl_top_checker`` asserts
 the last two in every top-level test (``a_admission_latency``,
-``a_frames_past_queues``) until a port becomes unusable or an uncorrectable
-error ends the check. After a core reset or while a port is unusable the
-matching stops, and it starts again once the port has been quiet for 192 port
-cycles. Each column gives LAN A (ring A), LAN B (ring B) and the interlink
-(port 2), from a run on this tree.
+``a_frames_past_queues``) until an uncorrectable error ends the check. The
+matching stops after a core reset or while a port is unusable, until the port
+has been quiet for 192 port cycles. Each column gives LAN A (ring A), LAN B
+(ring B) and the interlink (port 2), from a run on this tree.
 
 ===============================  ==========================  ===================================  ===============
 Test (``make test``)             Frames past queues (bound)  Admissions timed of frames received  Latest (cycles)
@@ -498,11 +491,10 @@ the ``.ci/run`` under Run time of CI.
 Results
 -------
 
-The figures below were printed by their tests on the HSR RTL before its
-latest changes (the editor's shortest-frame rule, the held mode commit, the
-PRP-side mark and the outputs held off during a core reset). The figures of
-``make test`` on this tree are not recorded here, and those of the other PRP
-tests were last recorded before the HSR modes.
+These figures were printed on the HSR RTL before its latest changes (the
+editor's shortest-frame rule, the held mode commit, the PRP-side mark, the
+outputs held off during a core reset). Those of ``make test`` on this tree are
+not recorded, and those of the other PRP tests predate the HSR modes.
 
 ==================================  ====================================================================================================
 Test (``make test``)                Result
@@ -647,15 +639,16 @@ Equivalence of the routed units
 place-and-route sizes with ``BNL_MACRO_RAMS``. The RAM macros are black boxes
 compared at their pins. Both LAN ports share one netlist, checked at port
 index 0 and 1, and the hashed tables are checked at the sizes that the
-decision pipeline gives them (``EQ_UNITS`` and ``EQ_FULL_UNITS``). The proof is sequential and starts from power-up. Every power-up state of the
-netlist must act as some power-up state of the RTL for every input sequence,
-resets included. Registers need not pair one to one, and an unknown value in
-the RTL is no don't-care. The ports have two clocks, so their proofs run
-without the check for pulses on clocks and resets, and the clock-domain
-crossings are not judged. A ``tsu`` netlist with one AND2 changed to an OR2
-was reported not equivalent. A missing netlist, a refused job, a run over
-``EQ_WALL_SECONDS`` or an undecided proof fails the target. Layouts are not
-kept, so each netlist is named by the first 12 digits of its SHA-256.
+decision pipeline gives them (``EQ_UNITS`` and ``EQ_FULL_UNITS``). The proof
+is sequential and starts from power-up. Every power-up state of the netlist
+must act as some power-up state of the RTL for every input sequence, resets
+included. Registers need not pair one to one, and an unknown value in the RTL
+is no don't-care. The ports have two clocks, so their proofs run without the
+check for pulses on clocks and resets, and the clock-domain crossings are not
+judged. A ``tsu`` netlist with one AND2 changed to an OR2 was reported not
+equivalent. A missing netlist, a refused job, a run over ``EQ_WALL_SECONDS``
+or an undecided proof fails the target. Layouts are not kept, so each netlist
+is named by the first 12 digits of its SHA-256.
 
 ====================  ===========================================  ================  ==========  =====
 Unit (``make eq``)    Module and parameters                        Netlist SHA-256   Result      Time
@@ -716,9 +709,9 @@ on two other cores in 2,074 s. M53 took 257 s to its cycle watchdog under
 ``top_host``, where ``mgmt_reset_host_offer`` now kills it in 3 CPU s. With
 coverage in place of the formal stage beside it, the stages add up to about
 6,100 s (102 min), and to about 97 min with M53's cheaper killer, against 60,
-a missed target. ``make test`` of this tree, on
-six cores of the same machine, passed 294 of 295 tests (``top_seq_restart`` as
-listed) in 925 s and 5,233 CPU s, with three of its models in the slower form.
+a missed target. ``make test`` of this tree, on six cores of the same machine,
+passed 294 of 295 tests (``top_seq_restart`` as listed) in 925 s and 5,233 CPU
+s, with three of its models in the slower form.
 
 Known issues
 ------------
@@ -755,8 +748,6 @@ without failing. Items marked (release) block the release.
   (``top_regs_rx_overflow``), because the core otherwise drains every FIFO.
 - ``top_random_start_*`` with seed 80 is open under Verilator. That seed
   tripped a release-unit FIFO assertion and was not run since the checker fix.
-- A run stopped while the simulator builds a model can corrupt its cache
-  (remove ``build/test/cache`` after such a stop).
 - Table access while ``busy``, the latched high counter word, clamping below
   eight classes and offsets 0x08C and 0x09C are unchecked, because the
   register tests run on the default build only.
@@ -773,9 +764,8 @@ without failing. Items marked (release) block the release.
   its tables take the unit budget, unchecked against the tables' real times,
   and the 512-entry proxy table is laid out beside a pipeline built for 128.
 - The forwarding unit is laid out at the reduced size, because its full-size
-  run left thousands of M4 spacing violations.
-- The ideal-clock count of ``make synth`` misses by 188 ps in port 1's editor,
-  and the unit layouts are the timing sign-off.
+  run left thousands of M4 spacing violations. The ideal-clock count of
+  ``make synth`` misses by 188 ps in port 1's editor, whose layout meets timing.
 - ``make synth-pnr``, ``make gate`` and ``make gate-pnr`` have not been run on
   this tree's RTL. ``make eq-reset`` gives no pass, because its proofs ended
   with no answer or are untraced, and was not run with the HSR modes.
@@ -783,7 +773,8 @@ without failing. Items marked (release) block the release.
   stimulus can make ``make coverage`` fail until the list is picked again.
 - The simulator drops the linked form of a model after runs that waited for a
   core, even when built alone first, and later tests take two to three times
-  the CPU time.
+  the CPU time. A run stopped while it builds a model can corrupt its cache
+  (remove ``build/test/cache`` after such a stop).
 - No test times the cycle in which the audit takes up a committed interval.
 - (release) ``.ci/run`` takes about 97 minutes on two cores by its stages,
   against 60, mostly ``make test`` (3,146 s) and ``make coverage`` (2,074 s).
