@@ -278,8 +278,8 @@ Min, max     The main path (``top_min_lan_to_interlink``, ``top_min_interlink_to
              P, H). ``top_min_skew_evict`` (P, DR-25) 2,048 frames of skew on 1,024 entries. ``top_min_hsr_drop_full_san``,
              ``top_min_hsr_drop_full_prp_a``, ``top_min_hsr_drop_full_prp_b`` (P, HR-2) 1,280 inserts into 1,024 drop entries, the
              counted replacements checked.
-Long         ``top_max_skew_line_rate`` (P, T1) 4,000 frames of skew on the max build. ``top_seq_wrap_twice`` (C2, DR-28) 140,000
-             frames. ``top_skew_full_long`` (T1) 12,000 frames, 8,000 at full skew.
+Long         ``top_max_skew_line_rate`` (P, T1) 4,000 frames of skew on the max build, no eviction. ``top_seq_wrap_twice`` (C2,
+             DR-28) 140,000 frames, extra deliveries counted. ``top_skew_full_long`` (T1) 12,000 frames, 8,000 at full skew.
 ===========  ========================================================================================================================
 
 Two groups of top-level tests are planned and not written, for the register
@@ -728,8 +728,8 @@ without failing. Items marked (release) block the release.
   invariant allows, because the box keeps no evicted address.
 - A late copy from before a relearn goes uncounted when an expired entry of
   its key awaits the scrubber, because it replaces that entry (untested).
-- ``top_drop_forget_limit`` ages entries by table writes, not a second of
-  simulated time, so the held learn time after 16,384 ticks is not modelled.
+- ``top_drop_forget_limit`` ages entries by table writes, not in simulated
+  time, so the held learn time after 16,384 ticks is untested and unmodelled.
 - A late copy lagging by 32,768 frames or more, or such a run lost on both
   LANs, can be delivered twice (outside the limits, untested). That the
   restart rule never fires without a restart rests on the same limit.
@@ -737,7 +737,8 @@ without failing. Items marked (release) block the release.
   proof gave no answer in 30 minutes, and is not proved for the HSR modes,
   whose ring records use the whole take rate that the bound assumes.
 - The decision pipeline takes a record every 2.52 cycles with 64 nodes and
-  8.08 with one, not two, because the bypass serves two slots of each window.
+  8.08 with one, against two in the architecture, because the bypass serves
+  only two slots of each window.
 - Host supervision frames take the highest class, because the admission
   request cannot tell them from the box's own.
 - The average gap of a busy port is not asserted at the top level, because no
