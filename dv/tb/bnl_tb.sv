@@ -1491,6 +1491,7 @@ module bnl_tb;
   `include "bnl_tb_traffic.svh"
   `include "bnl_tb_gaps.svh"
   `include "bnl_tb_regs.svh"
+  `include "bnl_tb_regs_more.svh"
   `include "bnl_tb_tags.svh"
   `include "bnl_tb_losses.svh"
   `include "bnl_tb_relearn.svh"
@@ -1769,6 +1770,11 @@ module bnl_tb;
       "top_regs_same_cycle": test_regs_same_cycle();
       "top_regs_rx_overflow": test_regs_rx_overflow();
       "top_regs_flush_held_host": test_regs_flush_held_host();
+      "top_regs_table_busy": test_regs_table_busy();
+      "top_regs_counter_words": test_regs_counter_words();
+      "top_regs_host_latency": test_regs_host_latency();
+      "top_regs_no_buffer": test_regs_no_buffer();
+      "top_regs_classes": test_regs_classes();
       default: groups_passed++;
     endcase
     end_group();
