@@ -191,6 +191,7 @@ task automatic test_ecc_buffer_double();
   longint unsigned uncorrectable_after;
   longint unsigned stomped_before[2];
   longint unsigned stomped_after[2];
+  longint unsigned flushed_before[4];
   logic [31:0] address;
   int bad_before[2];
   int baseline;
@@ -202,6 +203,7 @@ task automatic test_ecc_buffer_double();
   clear_irqs();
   read_box(MIB_BUF_UNCORRECTABLE, uncorrectable_before);
   for (int p = 0; p < 2; p++) read_port_mib(p, MIB_TX_STOMPED, stomped_before[p]);
+  for (int p = 0; p < 4; p++) read_port_mib(p, MIB_FLUSHED, flushed_before[p]);
   reg_read(RegBufErrorAddr, address);
   if (address[31]) tb_fail("BUF_ERROR_ADDR holds an address before any error");
 
@@ -243,6 +245,13 @@ task automatic test_ecc_buffer_double();
               "LAN %0d TX_STOMPED rose by %0d, 1 expected", p, stomped_after[p] - stomped_before[p]
               ));
     end
+  end
+  // a cut frame is stomped, not given up
+  for (int p = 0; p < 4; p++) begin
+    longint unsigned flushed;
+    read_port_mib(p, MIB_FLUSHED, flushed);
+    if (flushed != flushed_before[p]) tb_fail($sformatf("port %0d FLUSHED rose by %0d", p,
+                                                        flushed - flushed_before[p]));
   end
   read_box(MIB_BUF_UNCORRECTABLE, uncorrectable_after);
   if (uncorrectable_after - uncorrectable_before != 2) begin
@@ -343,6 +352,7 @@ task automatic test_ecc_descriptor();
 
   step("error outcome");
   read_box(MIB_DESC_UNCORRECTABLE, uncorrectable_after);
+  $display("BNL_INFO DESC_UNCORRECTABLE rose by %0d", uncorrectable_after - uncorrectable_before);
   if (uncorrectable_after == uncorrectable_before) tb_fail("DESC_UNCORRECTABLE did not count");
   for (int p = 0; p < 4; p++) read_port_mib(p, MIB_FLUSHED, flushed_after[p]);
   $display("BNL_INFO FLUSHED rose by %0d %0d %0d %0d", flushed_after[0] - flushed_before[0],
@@ -357,13 +367,21 @@ task automatic test_ecc_descriptor();
               ));
     end
   end
+  for (int p = 2; p < 4; p++) begin
+    if (flushed_after[p] != flushed_before[p]) tb_fail($sformatf("port %0d FLUSHED rose", p));
+  end
   expect_irq(IRQ_DESC_UNCORRECTABLE, 1, "descriptor");
 
+  // Only the victim's cells are orphaned, and its release may free some.
   step("leak audit");
   wait_cells_back(baseline, "descriptor");
   read_box(MIB_AUDIT_RECLAIMED, reclaimed_after);
   $display("BNL_INFO audit reclaimed %0d cells", reclaimed_after - reclaimed_before);
   if (reclaimed_after == reclaimed_before) tb_fail("the leak audit reclaimed nothing");
+  if (reclaimed_after - reclaimed_before > longint'((stored.size() + 255) / 256)) begin
+    tb_fail($sformatf("the leak audit reclaimed %0d cells, the victim has %0d",
+                      reclaimed_after - reclaimed_before, (stored.size() + 255) / 256));
+  end
   expect_irq(IRQ_AUDIT_RECLAIMED, 1, "descriptor");
 
   step("traffic after the error");
@@ -471,6 +489,7 @@ task automatic test_ecc_next_pointer();
 
   step("error outcome");
   read_box(MIB_NEXT_UNCORRECTABLE, uncorrectable_after);
+  $display("BNL_INFO NEXT_UNCORRECTABLE rose by %0d", uncorrectable_after - uncorrectable_before);
   if (uncorrectable_after == uncorrectable_before) tb_fail("NEXT_UNCORRECTABLE did not count");
   read_port_mib(0, MIB_FLUSHED, flushed_after);
   read_mib(port_counter(0, int'(MIB_ADMIT_DROP_CLASS0)), refused_after);
@@ -538,7 +557,10 @@ task automatic test_ecc_table();
   read_box(MIB_DROP_UNCORRECTABLE, count_after);
   $display("BNL_INFO drop entry: copies delivered %0d, uncorrectable %0d",
            model.expected[2][digest_value].got, count_after - count_before);
-  if (count_after == count_before) tb_fail("DROP_UNCORRECTABLE did not count");
+  // one injected error is counted once, by the write-back of its line
+  if (count_after - count_before != 1) begin
+    tb_fail($sformatf("DROP_UNCORRECTABLE rose by %0d, once expected", count_after - count_before));
+  end
   expect_irq(IRQ_TABLE_UNCORRECTABLE, 1, "drop table");
   key = '0;
   key[47:0] = dan_mac(100);
@@ -567,7 +589,9 @@ task automatic test_ecc_table();
   for (int i = 0; i < 20; i++) void'(push_pair(101, random_length(64, 300)));
   drain();
   read_box(MIB_NODE_UNCORRECTABLE, count_after);
-  if (count_after == count_before) tb_fail("NODE_UNCORRECTABLE did not count");
+  if (count_after - count_before != 1) begin
+    tb_fail($sformatf("NODE_UNCORRECTABLE rose by %0d, once expected", count_after - count_before));
+  end
   expect_irq(IRQ_TABLE_UNCORRECTABLE, 1, "node table");
 
   // The relearn after an uncorrectable node entry takes its learn time from the
@@ -594,7 +618,9 @@ task automatic test_ecc_table();
     if (i == 0) wait_injection_spent("proxy table");
   end
   read_box(MIB_PROXY_UNCORRECTABLE, count_after);
-  if (count_after == count_before) tb_fail("PROXY_UNCORRECTABLE did not count");
+  if (count_after - count_before != 1) begin
+    tb_fail($sformatf("PROXY_UNCORRECTABLE rose by %0d, once expected", count_after - count_before));
+  end
   expect_irq(IRQ_TABLE_UNCORRECTABLE, 1, "proxy table");
   foreach (proxy_digest[i]) begin
     logic [15:0] wanted;
