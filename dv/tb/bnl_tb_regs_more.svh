@@ -140,7 +140,7 @@ task automatic test_regs_table_busy();
     bit result_found;
     int result_index;
     logic [127:0] result;
-    word = trial % 3;
+    word = trial % 4;
     written = {$urandom(), $urandom(), $urandom(), $urandom()};
     written[47:0] = {32'h0200_0000, 16'h5000 + 16'(trial)};
     written[95:80] = 16'd0;  // stamped at time 0, far within the forget time
