@@ -250,8 +250,8 @@ task automatic test_ecc_buffer_double();
   for (int p = 0; p < 4; p++) begin
     longint unsigned flushed;
     read_port_mib(p, MIB_FLUSHED, flushed);
-    if (flushed != flushed_before[p]) tb_fail($sformatf("port %0d FLUSHED rose by %0d", p,
-                                                        flushed - flushed_before[p]));
+    if (flushed != flushed_before[p])
+      tb_fail($sformatf("port %0d FLUSHED rose by %0d", p, flushed - flushed_before[p]));
   end
   read_box(MIB_BUF_UNCORRECTABLE, uncorrectable_after);
   if (uncorrectable_after - uncorrectable_before != 2) begin
@@ -379,8 +379,11 @@ task automatic test_ecc_descriptor();
   $display("BNL_INFO audit reclaimed %0d cells", reclaimed_after - reclaimed_before);
   if (reclaimed_after == reclaimed_before) tb_fail("the leak audit reclaimed nothing");
   if (reclaimed_after - reclaimed_before > longint'((stored.size() + 255) / 256)) begin
-    tb_fail($sformatf("the leak audit reclaimed %0d cells, the victim has %0d",
-                      reclaimed_after - reclaimed_before, (stored.size() + 255) / 256));
+    tb_fail($sformatf(
+            "the leak audit reclaimed %0d cells, the victim has %0d",
+            reclaimed_after - reclaimed_before,
+            (stored.size() + 255) / 256
+            ));
   end
   expect_irq(IRQ_AUDIT_RECLAIMED, 1, "descriptor");
 
@@ -619,7 +622,8 @@ task automatic test_ecc_table();
   end
   read_box(MIB_PROXY_UNCORRECTABLE, count_after);
   if (count_after - count_before != 1) begin
-    tb_fail($sformatf("PROXY_UNCORRECTABLE rose by %0d, once expected", count_after - count_before));
+    tb_fail($sformatf("PROXY_UNCORRECTABLE rose by %0d, once expected", count_after - count_before
+            ));
   end
   expect_irq(IRQ_TABLE_UNCORRECTABLE, 1, "proxy table");
   foreach (proxy_digest[i]) begin

@@ -54,8 +54,8 @@ endtask
 
 // Starts an operation and offers a second write a number of core cycles
 // after the start was answered. Returns the answer to the second write.
-task automatic start_then_write(logic [31:0] command, logic [15:0] addr, logic [31:0] data,
-                                int gap, output logic [1:0] resp);
+task automatic start_then_write(logic [31:0] command, logic [15:0] addr, logic [31:0] data, int gap,
+                                output logic [1:0] resp);
   logic [1:0] start_resp;
   axil.zero_delay = 1;
   access_write(OffTableControl, command, start_resp);
@@ -75,8 +75,8 @@ task automatic test_regs_table_busy();
   localparam int Trials = 24;
   logic [127:0] node_key;
   logic [127:0] proxy_key;
-  logic [127:0] node_entry;
-  logic [127:0] proxy_entry;
+  logic [127:0] learned_node;
+  logic [127:0] learned_proxy;
   logic [127:0] entry;
   logic [127:0] written;
   logic [31:0] control;
@@ -96,11 +96,12 @@ task automatic test_regs_table_busy();
   for (int i = 0; i < 4; i++) void'(push_pair(240, random_length(64, 300)));
   push_interlink(241, 200);
   drain();
-  node_key = {80'd0, dan_mac(240)};
+  node_key  = {80'd0, dan_mac(240)};
   proxy_key = {80'd0, san_mac(241)};
-  table_alone("node search", TableNode, OpSearch, 0, node_key, found, node_index, node_entry);
+  table_alone("node search", TableNode, OpSearch, 0, node_key, found, node_index, learned_node);
   if (!found) tb_fail("learned node not found");
-  table_alone("proxy search", TableProxy, OpSearch, 0, proxy_key, found, proxy_index, proxy_entry);
+  table_alone("proxy search", TableProxy, OpSearch, 0, proxy_key, found, proxy_index,
+              learned_proxy);
   if (!found) tb_fail("learned proxy entry not found");
   drop_index = 0;
   do begin
@@ -121,13 +122,18 @@ task automatic test_regs_table_busy();
     table_result(index, entry);
     if (resp == RespSlverr) begin
       busy_refused[0]++;
-      if (index != node_index || entry != node_entry || !control[10]) begin
-        tb_fail($sformatf("refused index write: index %0d entry %h, read of %0d gives %h", index,
-                          entry, node_index, node_entry));
+      if (index != node_index || entry != learned_node || !control[10]) begin
+        tb_fail($sformatf(
+                "refused index write: index %0d entry %h, read of %0d gives %h",
+                index,
+                entry,
+                node_index,
+                learned_node
+                ));
       end
     end else if (resp == RespOkay) begin
       busy_taken[0]++;
-      if (index != other || entry != node_entry) begin
+      if (index != other || entry != learned_node) begin
         tb_fail($sformatf("accepted index write of %0d: index %0d entry %h", other, index, entry));
       end
     end else tb_fail($sformatf("index write answered %0d", resp));
@@ -164,8 +170,9 @@ task automatic test_regs_table_busy();
     table_alone("drop read back", TableDrop, OpRead, drop_index, '0, result_found, result_index,
                 result);
     if (!result_found || result != written) begin
-      tb_fail($sformatf("drop entry %0d reads %0d %h, %h written", drop_index, result_found,
-                        result, written));
+      tb_fail($sformatf(
+              "drop entry %0d reads %0d %h, %h written", drop_index, result_found, result, written
+              ));
     end
     table_alone("drop invalidate", TableDrop, OpInvalidate, drop_index, '0, result_found,
                 result_index, result);
@@ -184,8 +191,8 @@ task automatic test_regs_table_busy();
     int result_index;
     logic [127:0] result;
     reg_write(OffTableIndex, 32'(proxy_index));
-    start_then_write(table_start(TableProxy, OpRead), OffTableControl,
-                     table_start(TableDrop, OpWrite), 2 * trial, resp);
+    start_then_write(table_start(TableProxy, OpRead), OffTableControl, table_start(
+                     TableDrop, OpWrite), 2 * trial, resp);
     table_wait_done("proxy read", control);
     table_alone("drop read", TableDrop, OpRead, proxy_index, '0, result_found, result_index,
                 result);
@@ -197,9 +204,13 @@ task automatic test_regs_table_busy();
       if (result_found) tb_fail($sformatf("refused start wrote drop entry %h", result));
     end else if (resp == RespOkay) begin
       busy_taken[2]++;
-      if (!result_found || result != (proxy_entry & DropEntryLayout)) begin
-        tb_fail($sformatf("accepted start left drop entry %0d %h, proxy entry %h", result_found,
-                          result, proxy_entry));
+      if (!result_found || result != (learned_proxy & DropEntryLayout)) begin
+        tb_fail($sformatf(
+                "accepted start left drop entry %0d %h, proxy entry %h",
+                result_found,
+                result,
+                learned_proxy
+                ));
       end
     end else tb_fail($sformatf("second start answered %0d", resp));
     table_alone("drop invalidate", TableDrop, OpInvalidate, proxy_index, '0, result_found,
@@ -210,8 +221,8 @@ task automatic test_regs_table_busy();
            busy_refused[0], busy_refused[1], busy_refused[2], Trials);
   for (int kind = 0; kind < 3; kind++) begin
     if (busy_refused[kind] == 0) tb_fail($sformatf("write kind %0d never met a busy access", kind));
-    if (busy_taken[kind] == 0) tb_fail($sformatf("write kind %0d never came after the access",
-                                                 kind));
+    if (busy_taken[kind] == 0)
+      tb_fail($sformatf("write kind %0d never came after the access", kind));
   end
   reg_write(OffTableControl, 32'h0);
   reg_write(OffIrqStatus, 32'hFFFF_FFFF);
@@ -225,14 +236,14 @@ endtask
 // low words never fall, and that a counter read while the core leaves
 // reset waits for the cleared value.
 task automatic test_regs_counter_words();
-  int watched[6];
+  int read_counters[6];
   longint unsigned last_low[6];
   logic [31:0] low;
   logic [31:0] high;
   logic [1:0] resp;
   int pairs;
 
-  watched = '{
+  read_counters = '{
       port_index(0, CntRxOctets),
       port_index(1, CntRxFrames),
       port_index(2, CntTxOctets),
@@ -252,19 +263,30 @@ task automatic test_regs_counter_words();
   while (!inputs_idle()) begin
     int first;
     int second;
-    first = $urandom_range(5, 0);
+    first  = $urandom_range(5, 0);
     second = $urandom_range(5, 0);
-    access_read(OffMib + 16'(8 * watched[first]), low, resp);
-    if (resp != RespOkay) tb_fail($sformatf("low word of %0d answered %0d", watched[first], resp));
-    access_read(OffMib + 16'(8 * watched[second] + 4), high, resp);
-    if (resp != RespOkay) tb_fail($sformatf("high word of %0d answered %0d", watched[second], resp));
+    access_read(OffMib + 16'(8 * read_counters[first]), low, resp);
+    if (resp != RespOkay)
+      tb_fail($sformatf("low word of %0d answered %0d", read_counters[first], resp));
+    access_read(OffMib + 16'(8 * read_counters[second] + 4), high, resp);
+    if (resp != RespOkay)
+      tb_fail($sformatf("high word of %0d answered %0d", read_counters[second], resp));
     if (high != 0) begin
-      tb_fail($sformatf("high word of %s after the low word of %s reads %h",
-                        counter_label(watched[second]), counter_label(watched[first]), high));
+      tb_fail($sformatf(
+              "high word of %s after the low word of %s reads %h",
+              counter_label(
+                  read_counters[second]
+              ),
+              counter_label(
+                  read_counters[first]
+              ),
+              high
+              ));
     end
     if (longint'(low) < longint'(last_low[first])) begin
-      tb_fail($sformatf("%s fell from %0d to %0d", counter_label(watched[first]),
-                        last_low[first], low));
+      tb_fail($sformatf(
+              "%s fell from %0d to %0d", counter_label(read_counters[first]), last_low[first], low
+              ));
     end
     last_low[first] = low;
     pairs++;
@@ -272,8 +294,9 @@ task automatic test_regs_counter_words();
   drain();
   $display("BNL_INFO %0d low and high pairs read under traffic", pairs);
   if (pairs < 50) tb_fail($sformatf("only %0d pairs read under traffic", pairs));
-  foreach (watched[i]) begin
-    if (last_low[i] == 0) tb_fail($sformatf("%s never seen moving", counter_label(watched[i])));
+  foreach (read_counters[i]) begin
+    if (last_low[i] == 0)
+      tb_fail($sformatf("%s never seen moving", counter_label(read_counters[i])));
   end
 
   // The counters are compared with the model here, because the reset below
@@ -285,7 +308,7 @@ task automatic test_regs_counter_words();
   step("counter read in the first cycles after a core reset");
   pulse_reset("core", 5);
   axil.zero_delay = 1;
-  access_read(OffMib + 16'(8 * watched[0]), low, resp);
+  access_read(OffMib + 16'(8 * read_counters[0]), low, resp);
   axil.zero_delay = 0;
   if (resp != RespOkay) tb_fail($sformatf("counter read after the reset answered %0d", resp));
   if (low != 0) tb_fail($sformatf("counter read after the reset returned %0d", low));
@@ -396,8 +419,8 @@ task automatic test_regs_no_buffer();
   counters_check("frames with no free cell");
   reg_read(OffFreeCells, value);
   if (int'(value[15:0]) != free_before) begin
-    tb_fail($sformatf("%0d cells free after the refused frames, %0d before", value[15:0],
-                      free_before));
+    tb_fail($sformatf(
+            "%0d cells free after the refused frames, %0d before", value[15:0], free_before));
   end
 
   step("host released");
@@ -466,11 +489,11 @@ endfunction
 task automatic test_regs_classes();
   logic [31:0] top_fields;
   logic [31:0] pcp_fields;
-  logic [2:0] top_class;
+  logic [ 2:0] top_class;
 
   model.check_counters = 0;
   build_reg_map();
-  top_class = 3'(MapClasses - 1);
+  top_class  = 3'(MapClasses - 1);
   pcp_fields = '0;
   top_fields = '0;
   for (int k = 0; k < 8; k++) pcp_fields[3*k+:3] = top_class;
