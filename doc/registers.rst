@@ -214,11 +214,13 @@ Register map
    * - 0x080 + 4p
      - ``RX_LATENCY[p]``
      - RW, shadowed
-     - Bits 15:0, receive latency of the PHY outside port p in ns. Reset 0.
+     - Bits 15:0, receive latency of the PHY outside port p (0 to 2) in ns.
+       Reset 0. The host port has no PHY, so 0x08C holds no register.
    * - 0x090 + 4p
      - ``TX_LATENCY[p]``
      - RW, shadowed
-     - Bits 15:0, transmit latency of the PHY outside port p in ns. Reset 0.
+     - Bits 15:0, transmit latency of the PHY outside port p (0 to 2) in ns.
+       Reset 0. 0x09C holds no register.
    * - 0x0A0
      - ``TIME_OFFSET_LOW``
      - RW, shadowed

@@ -319,9 +319,7 @@ task automatic test_regs_counter_words();
 endtask
 
 // HOST LATENCY OFFSETS
-// The note gives RX_LATENCY and TX_LATENCY for the PHY outside each port and
-// does not say whether the host, which has no PHY, has them. Either reading
-// is taken, as long as both offsets follow the same one.
+// The host port has no PHY, so the latency slots of port 3 hold no register.
 task automatic test_regs_host_latency();
   logic [15:0] offsets[2];
   logic [31:0] value;
@@ -338,26 +336,10 @@ task automatic test_regs_host_latency();
   foreach (offsets[i]) begin
     access_read(offsets[i], value, resp[i]);
     if (value != 0) tb_fail($sformatf("%h reads %h after reset", offsets[i], value));
+    if (resp[i] != RespSlverr) tb_fail($sformatf("%h answers %0d, not SLVERR", offsets[i], resp[i]));
   end
-  if (resp[0] != resp[1]) begin
-    tb_fail($sformatf("0x08C answers %0d and 0x09C %0d", resp[0], resp[1]));
-  end else if (resp[0] == RespSlverr) begin
-    $display("BNL_INFO 0x08C and 0x09C hold no register");
-    absent = '{offsets[0], offsets[1]};
-    probe_no_register(absent, "host latency");
-  end else if (resp[0] == RespOkay) begin
-    $display("BNL_INFO 0x08C and 0x09C hold the host latency registers");
-    foreach (offsets[i]) begin
-      logic [31:0] patterns[3];
-      patterns = '{32'hFFFF_FFFF, $urandom(), 32'h0};
-      foreach (patterns[j]) begin
-        strobe_write(offsets[i], patterns[j], 4'hF, "host latency");
-        expect_read(offsets[i], patterns[j] & 32'hFFFF, '1, "host latency");
-      end
-      expect_read(OffStatus, StatusCommitPending, StatusCommitPending, "host latency written");
-      commit();
-    end
-  end else tb_fail($sformatf("0x08C answers %0d", resp[0]));
+  absent = '{offsets[0], offsets[1]};
+  probe_no_register(absent, "host latency");
   for (int i = 0; i < 10; i++) void'(push_pair(249, random_length(64, 1528)));
 endtask
 
