@@ -35,6 +35,7 @@ grep -v 'bnl_tb_cover' dv/top/bnl_tb.f > "$out/bnl_tb.f"
 
 run gate_reset dv/gate/bnl_gate_reset_tb.sv --top bnl_gate_reset_tb --seed 1
 for test in top_lan_to_interlink top_interlink_to_lans; do
-  run "gate_$test" -f "$out/bnl_tb.f" --top bnl_tb --seed 11 "+test=$test" "+bnl_out_dir=$out"
+  mkdir -p "$out/gate_$test"
+  run "gate_$test" -f "$out/bnl_tb.f" --top bnl_tb --seed 11 "+test=$test" "+bnl_out_dir=$out/gate_$test"
 done
 exit $status

@@ -1,9 +1,11 @@
 #!/usr/bin/env python3
 """Run every line of dv/*/tests.list (or tests_long.list) on the simulator and summarize."""
 import argparse
+import fcntl
 import glob
 import json
 import os
+import shutil
 import signal
 import subprocess
 import sys
@@ -12,6 +14,8 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 PASS_MARK = "BNL_TEST_PASS"
+# The runner gives each test its own output folder, so a list line may not name one
+OUTPUT_PLUSARGS = ("+bnl_out_dir=", "+pcap_dir=")
 
 
 def top_level_sources(unit):
@@ -45,6 +49,8 @@ def read_tests(selection, units, list_name):
                 if len(fields) < 4:
                     sys.exit(f"{listing}:{number}: expected name, file list, top and seed")
                 name, file_list, top, seed = fields[:4]
+                if any(word.startswith(OUTPUT_PLUSARGS) for word in fields[4:]):
+                    sys.exit(f"{listing}:{number}: the runner sets the output folder of {name}")
                 if selection and name not in selection:
                     continue
                 tests.append(dict(unit=unit, name=name, file_list=file_list, top=top,
@@ -100,7 +106,12 @@ def build_words(test):
 
 
 def run_one(test, build_dir, timeout, elab_first, options):
-    log_path = os.path.join(build_dir, test["name"] + ".log")
+    """Runs one test in its own folder, BUILD/runs/NAME, which holds its log and
+    egress pcaps and is emptied first."""
+    folder = os.path.join(build_dir, "runs", test["name"])
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+    log_path = os.path.join(folder, "run.log")
     sources = sources_of(test)
     started = time.time()
     if elab_first and test.get("first"):
@@ -112,7 +123,7 @@ def run_one(test, build_dir, timeout, elab_first, options):
                 handle.write(elab.stdout)
             return test["name"], "BUILD ERROR", time.time() - started, log_path, [], 0.0
     command = ["poppy", "sim"] + options + sources + ["--seed", test["seed"]]
-    command += ["+bnl_out_dir=" + build_dir] + simulator_words(test)
+    command += ["+bnl_out_dir=" + folder] + simulator_words(test)
     code, cpu_seconds = simulate(command, log_path, timeout)
     with open(log_path, errors="replace") as handle:
         output = handle.read()
@@ -277,6 +288,24 @@ def build_key(test):
     return tuple(sources_of(test) + build_words(test))
 
 
+def hold_build_folder(build_dir):
+    """Takes the build folder for this run alone. Two runs in one folder would
+    write the same logs and pcaps, and a pcap that two simulations write at once
+    gets runs of zero bytes where one of them truncated it under the other."""
+    handle = open(os.path.join(build_dir, "runner.lock"), "a+")
+    try:
+        fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+    except BlockingIOError:
+        handle.seek(0)
+        holder = handle.read().strip() or "another run"
+        sys.exit(f"{build_dir} is held by {holder}, so give this run another --build")
+    handle.seek(0)
+    handle.truncate()
+    handle.write(f"runner process {os.getpid()}\n")
+    handle.flush()
+    return handle
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
@@ -306,7 +335,9 @@ def main():
     parser.add_argument("select", nargs="*")
     arguments = parser.parse_args()
 
+    arguments.build = os.path.abspath(arguments.build)
     os.makedirs(arguments.build, exist_ok=True)
+    folder_lock = hold_build_folder(arguments.build)  # held until the run ends
     units = [unit for unit in arguments.list.split(",") if unit]
     list_name = "tests_long.list" if arguments.long else "tests.list"
     tests = read_tests(arguments.select, units, list_name)
