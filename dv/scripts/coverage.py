@@ -2,6 +2,7 @@
 import argparse
 import collections
 import concurrent.futures
+import fcntl
 import glob
 import json
 import os
@@ -21,6 +22,8 @@ KNOWN_MISSES = os.path.join(ROOT, "dv", "coverage_known_misses.txt")
 KNOWN_FAILURES = os.path.join(ROOT, "dv", "known_failures.list")
 PLAN = os.path.join(ROOT, "doc", "verification.rst")
 TARGET = 90.0
+# Each test runs in its own folder, so a list line may not name one
+OUTPUT_PLUSARGS = ("+bnl_out_dir=", "+pcap_dir=")
 
 # Toggle coverage stays off, and DFG is off because it folds the wide SECDED
 # decoders of the tables into one expression of over 100,000 lines, which the
@@ -72,6 +75,8 @@ def read_tests(selection):
                 continue
             file_list, top, seed = fields[:3]
             extra = fields[3:]
+            if any(word.startswith(OUTPUT_PLUSARGS) for word in extra):
+                sys.exit(f"{listing}:{number}: the runner sets the output folder of {name}")
             tests.append(dict(folder=folder, name=name, file_list=file_list, top=top, seed=seed,
                               plusargs=[arg for arg in extra if arg.startswith("+")],
                               random_start=any(arg.startswith("random_start=") for arg in extra),
@@ -236,10 +241,9 @@ def first_line(log_path, marks, skip=0):
 # RUNS
 def run(test, binary, build_dir, timeout):
     folder = os.path.join(build_dir, "runs", test["name"])
-    os.makedirs(folder, exist_ok=True)
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
     data = os.path.join(folder, "coverage.dat")
-    if os.path.exists(data):
-        os.remove(data)
     command = [binary, f"+verilator+seed+{test['seed']}", f"+verilator+coverage+file+{data}",
                f"+bnl_out_dir={folder}"] + test["plusargs"]
     # Verilator cannot draw the state of one module alone, so a random start
@@ -409,6 +413,24 @@ def report(design, covers, build_dir, out):
     return below, missed, absent
 
 
+def hold_build_folder(build_dir):
+    """Takes the build folder for this run alone. Two runs in one folder would
+    write the same logs and pcaps, and a pcap that two simulations write at once
+    gets runs of zero bytes where one of them truncated it under the other."""
+    handle = open(os.path.join(build_dir, "runner.lock"), "a+")
+    try:
+        fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+    except BlockingIOError:
+        handle.seek(0)
+        holder = handle.read().strip() or "another run"
+        sys.exit(f"{build_dir} is held by {holder}, so give this run another --build")
+    handle.seek(0)
+    handle.truncate()
+    handle.write(f"coverage process {os.getpid()}\n")
+    handle.flush()
+    return handle
+
+
 # MAIN
 def main():
     parser = argparse.ArgumentParser(
@@ -431,10 +453,13 @@ def main():
                         "dv/coverage_tests_added.list)")
     parser.add_argument("--known-failure", action="append", default=[],
                         help="report this test's failure under Verilator without failing the run")
+    parser.add_argument("--seed", default="",
+                        help="run every selected test on this seed instead of its list line's")
     parser.add_argument("select", nargs="*")
     arguments = parser.parse_args()
     build_dir = os.path.abspath(arguments.build)
     os.makedirs(build_dir, exist_ok=True)
+    folder_lock = hold_build_folder(build_dir)  # held until the run ends
     started = time.time()
     rules = read_exclusions()
     out = []
@@ -474,6 +499,11 @@ def main():
     tests = [test for test in tests if test["name"] not in skipped]
     if not tests:
         sys.exit("no tests selected")
+    if arguments.seed:
+        if not arguments.seed.isdigit():
+            sys.exit(f"--seed {arguments.seed}: expected a decimal number")
+        for test in tests:
+            test["seed"] = arguments.seed
     known = {name for _, name, _ in entries(KNOWN_FAILURES)} | set(arguments.known_failure)
 
     # Models are built one at a time, top level first. The tests of a model
@@ -568,6 +598,8 @@ def main():
                                for path in arguments.tests_file)
         out.append(f"    the tests of {listing}, {len(tests)} of the {listed} tests of "
                    f"dv/*/tests.list, which make test runs")
+    if arguments.seed:
+        out.append(f"    every test on seed {arguments.seed} in place of its list line's")
     for folder in arguments.skip_folder:
         out.append(f"    not run, folder left out by --skip-folder: dv/{folder}")
     for name in skipped:
