@@ -1492,6 +1492,7 @@ module bnl_tb;
   `include "bnl_tb_gaps.svh"
   `include "bnl_tb_regs.svh"
   `include "bnl_tb_regs_more.svh"
+  `include "bnl_tb_counter_latch.svh"
   `include "bnl_tb_tags.svh"
   `include "bnl_tb_losses.svh"
   `include "bnl_tb_relearn.svh"
@@ -1775,6 +1776,7 @@ module bnl_tb;
       "top_regs_host_latency": test_regs_host_latency();
       "top_regs_no_buffer": test_regs_no_buffer();
       "top_regs_classes": test_regs_classes();
+      "top_regs_counter_latch": test_regs_counter_latch();
       default: groups_passed++;
     endcase
     end_group();
