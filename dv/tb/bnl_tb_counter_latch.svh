@@ -140,6 +140,6 @@ task automatic test_regs_counter_latch();
   expect_mib_word(frames_b, 0, wrap_now[31:0], "after the wrap");
   expect_mib_word(frames_b, 1, wrap_now[63:32], "after the wrap");
 
-  // The full comparison of the end of the test covers the preloaded counters.
+  step("traffic after the carry, compared with the model at the end");
   for (int i = 0; i < 4; i++) void'(push_pair(252, random_length(64, 1522)));
 endtask
