@@ -5,7 +5,8 @@
 // value written in between. The value is therefore written in the cycle after
 // the sweep has written that counter, and read back after a whole sweep.
 // The running total of the bound counter checker moves by the same amount, so
-// that its end-to-end check stays exact.
+// that its end-to-end check stays exact. A netlist build leaves the
+// backdoor out, as it keeps neither the RAM model nor the checker.
 task automatic counter_preload(int index, longint unsigned value);
   longint unsigned previous;
   longint unsigned readback;
@@ -23,12 +24,16 @@ task automatic counter_preload(int index, longint unsigned value);
             model.mib_high[index]
             ));
 
+`ifdef BNL_TB_BACKDOOR
   @(negedge clk_core);
   while (!(dut.u_mgmt.u_mib.ram_wr_en && 32'(dut.u_mgmt.u_mib.ram_wr_addr) == index))
     @(negedge clk_core);
   @(negedge clk_core);
   dut.u_mgmt.u_mib.u_counters.memory[index] = value;
   dut.u_mgmt.u_mib.u_checker.total[index] += value - previous;
+`else
+  tb_fail("the counter preload needs the RTL hierarchy, which this build leaves out");
+`endif
 
   wait_core(2 * MibCount + 8);
   read_mib(index, readback);

@@ -1,4 +1,5 @@
 +incdir+dv/tb
++define+BNL_TB_BACKDOOR
 dv/tb/bnl_tb_pkg.sv
 dv/tb/bnl_ref_model.sv
 dv/tb/bnl_ring_model.sv
