@@ -29,9 +29,9 @@ run() {
   grep '^BNL_MEASURE\|^BNL_INFO unknown' "$log" | sed 's/^/    /' || true
 }
 
-# The testbench's cover binds reach into the RTL hierarchy, which the netlist
-# does not keep, so they are left out.
-grep -v 'bnl_tb_cover' dv/top/bnl_tb.f > "$out/bnl_tb.f"
+# The testbench's cover binds and its counter backdoor reach into the RTL
+# hierarchy, which the netlist does not keep, so they are left out.
+grep -v 'bnl_tb_cover\|BNL_TB_BACKDOOR' dv/top/bnl_tb.f > "$out/bnl_tb.f"
 
 run gate_reset dv/gate/bnl_gate_reset_tb.sv --top bnl_gate_reset_tb --seed 1
 for test in top_lan_to_interlink top_interlink_to_lans; do
