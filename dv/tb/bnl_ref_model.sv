@@ -117,6 +117,20 @@ package bnl_ref_model;
     bit commit_refused = 0;
     bit hsr_used = 0;  // an HSR mode was active, so its counters are checked
 
+    // CLASSES AND ADMISSION
+    // A copy of a class marked refusable at its egress port may be refused
+    // there. Its refusal is then expected in that port's admission drop
+    // counter of the class.
+    int pcp_class[8];
+    int default_class[4];
+    int ptp_class;
+    int shadow_pcp_class[8];
+    int shadow_default_class[4];
+    int shadow_ptp_class;
+    bit refusable[4][NumClasses] = '{default: 0};
+    int refusable_class[4][logic [63:0]];  // class of the refusable copies of a frame
+    int refusable_copies[4][logic [63:0]];
+
     // STATE
     typedef struct {
       logic [15:0] highest;  // modular maximum of the numbers seen
@@ -170,6 +184,10 @@ package bnl_ref_model;
     int supervision_out[3] = '{0, 0, 0};
     int bad_out[4] = '{0, 0, 0, 0};
     int dropped_at_ingress = 0;
+
+    function new();
+      reset_classes();
+    endfunction
 
     function void fail(string text);
       errors++;
@@ -768,8 +786,25 @@ package bnl_ref_model;
     endfunction
 
     // REGISTERS OF THE MODES
+    function int held_class(logic [2:0] written);
+      return int'(written) >= NumClasses ? NumClasses - 1 : int'(written);
+    endfunction
+
+    function void reset_classes();
+      for (int k = 0; k < 8; k++) shadow_pcp_class[k] = k * NumClasses / 8;
+      for (int p = 0; p < 4; p++) shadow_default_class[p] = 0;
+      shadow_ptp_class = NumClasses - 1;
+      pcp_class = shadow_pcp_class;
+      default_class = shadow_default_class;
+      ptp_class = shadow_ptp_class;
+    endfunction
+
     function void cfg_write(logic [15:0] addr, logic [31:0] data);
       case (addr)
+        RegPcpClass: for (int k = 0; k < 8; k++) shadow_pcp_class[k] = held_class(data[3*k+:3]);
+        RegDefaultClass:
+        for (int p = 0; p < 4; p++) shadow_default_class[p] = held_class(data[4*p+:3]);
+        RegPtpClass: shadow_ptp_class = held_class(data[2:0]);
         RegBoxMode: begin
           shadow_mode   = box_mode_e'(data[1:0]);
           shadow_net_id = data[6:4];
@@ -797,6 +832,9 @@ package bnl_ref_model;
       if (mode_is_hsr(mode)) hsr_used = 1;
       ring_hold = shadow_ring_hold;
       port_enable = shadow_port_enable;
+      pcp_class = shadow_pcp_class;
+      default_class = shadow_default_class;
+      ptp_class = shadow_ptp_class;
       commit_refused = 0;
       return 0;
     endfunction
@@ -810,6 +848,7 @@ package bnl_ref_model;
       shadow_port_enable = 4'hF;
       shadow_mode = mode;
       shadow_net_id = prp_net_id;
+      reset_classes();
       commit_refused = 0;
     endfunction
 
@@ -951,8 +990,22 @@ package bnl_ref_model;
     endfunction
 
     // EXPECTED COPIES
+    // Class of a frame at its destinations. The HSR tag sits behind the VLAN
+    // tags and is not one of them.
+    function int frame_class(int source_port, byte_q_t plain);
+      if (is_ptp_event(plain)) return ptp_class;
+      if (vlan_tags(plain) > 0) return pcp_class[plain[14][7:5]];
+      return default_class[source_port];
+    endfunction
+
     function void expect_copy(int port, logic [63:0] digest_value, byte_q_t bytes, int seq_offset,
-                              bit tolerant);
+                              bit tolerant, int tclass = -1);
+      if (tclass >= 0 && refusable[port][tclass]) begin
+        refusable_class[port][digest_value] = tclass;
+        if (!refusable_copies[port].exists(digest_value)) refusable_copies[port][digest_value] = 0;
+        refusable_copies[port][digest_value]++;
+        tolerant = 1;
+      end
       expect_frame(port, digest_value, tolerant);
       begin
         copy_template wanted;
@@ -1078,6 +1131,7 @@ package bnl_ref_model;
       bit ptp;
       bit supervision;
       bit close;
+      int forward_class;
       frames_in[port]++;
       if (!admitted_at_port(port, framed, code_error, truncated, tolerant)) begin
         dropped_at_ingress++;
@@ -1164,7 +1218,8 @@ package bnl_ref_model;
       dst_proxied  = is_proxied(dst, recent);
       stop_unicast = !is_group(plain) && (dst == box_mac || dst_proxied);
       if (!stop_unicast) begin
-        expect_copy(1 - port, digest_value, stored, -1, tolerant || recent);
+        forward_class = frame_class(port, plain);
+        expect_copy(1 - port, digest_value, stored, -1, tolerant || recent, forward_class);
       end
       deliver = hit == RING_MISS || ptp || open;
       if (!deliver) return;
@@ -1186,6 +1241,7 @@ package bnl_ref_model;
       bit to_port2;
       bit open;
       logic [3:0] path;
+      int tclass;
       dst = get_mac(plain, 0);
       path = hsr_path(stored);
       dst_proxied = is_proxied(dst, recent_proxy);
@@ -1222,7 +1278,8 @@ package bnl_ref_model;
         byte_q_t out;
         out = pad60(plain);
         if (mode_is_coupling(mode)) out = add_trailer(out, hsr_seq(stored), own_lan_id());
-        expect_copy(PortInterlink, digest_value, out, -1, tolerant || open);
+        tclass = frame_class(port, plain);
+        expect_copy(PortInterlink, digest_value, out, -1, tolerant || open, tclass);
       end
       if (host_wanted(plain)) expect_frame(PortHost, digest_value, tolerant, 4'b0011, 1);
     endfunction
@@ -1271,7 +1328,7 @@ package bnl_ref_model;
       learn_proxy(get_mac(stored, 6));
       for (int port = 0; port < 2; port++) begin
         expect_copy(port, digest_value, add_hsr_tag(stored, {3'd0, 1'(port)}, 16'd0), hsr_offset(
-                    stored) + 4, tolerant);
+                    stored) + 4, tolerant, frame_class(PortInterlink, stored));
       end
       if (host_wanted(body)) expect_frame(PortHost, digest_value, tolerant, 4'b0100, 0);
       source_order[get_mac(stored, 6)].push_back(digest_value);
@@ -1288,13 +1345,15 @@ package bnl_ref_model;
       bit open;
       bit close;
       bit host_takes;
+      int tclass;
       body = drop_tail(stored, Trailer);
       seq = trailer_seq(stored);
       path = {prp_net_id, trailer_lan(stored) == 4'hB};
       digest_value = key(pad60(body));
+      tclass = frame_class(PortInterlink, body);
       describe(digest_value, stored, $sformatf("port 2 seq %0d", seq));
       for (int port = 0; port < 2; port++) begin
-        expect_copy(port, digest_value, add_hsr_tag(body, path, seq), -1, tolerant);
+        expect_copy(port, digest_value, add_hsr_tag(body, path, seq), -1, tolerant, tclass);
       end
       if (!ring_known.exists(get_mac(stored, 6))) ring_known[get_mac(stored, 6)] = $realtime;
       mark_prp_side(get_mac(stored, 6));
@@ -1326,6 +1385,7 @@ package bnl_ref_model;
     function void hsr_host_in(byte_q_t stored, logic [3:0] mask, bit tolerant);
       byte_q_t out;
       logic [63:0] digest_value;
+      int tclass;
       frames_in[PortHost]++;
       count(port_mib(PortHost, MIB_RX_FRAMES), 1, tolerant);
       if (mask[2:0] == 3'b000) mask = 4'b0011;
@@ -1335,20 +1395,21 @@ package bnl_ref_model;
       end
       out = pad60(stored);
       digest_value = key(out);
+      tclass = frame_class(PortHost, stored);
       describe(digest_value, stored, $sformatf("host mask %b", mask));
       if (get_mac(stored, 6) != box_mac) learn_proxy(get_mac(stored, 6));
       for (int port = 0; port < 2; port++) begin
         if (mask[port]) begin
           expect_copy(port, digest_value, add_hsr_tag(stored, {3'd0, 1'(port)}, 16'd0), hsr_offset(
-                      stored) + 4, tolerant);
+                      stored) + 4, tolerant, tclass);
         end
       end
       if (mask[PortInterlink]) begin
         if (mode_is_coupling(mode)) begin
           expect_copy(PortInterlink, digest_value, add_trailer(out, 16'd0, own_lan_id()),
-                      out.size(), tolerant);
+                      out.size(), tolerant, tclass);
         end else begin
-          expect_copy(PortInterlink, digest_value, out, -1, tolerant);
+          expect_copy(PortInterlink, digest_value, out, -1, tolerant, tclass);
         end
       end
       if (mask[0] || mask[1]) source_order[get_mac(out, 6)].push_back(digest_value);
@@ -1595,17 +1656,19 @@ package bnl_ref_model;
     // of 12 bytes give or take 3/N, so with the clock tolerance it sends
     // between window / frame_time frames, less the frames cut at either end
     // of the window, and (window + LateAdmission) / frame_time frames, plus
-    // the one in progress. Every frame sent in the window was admitted, which
-    // gives the most refusals. Every admitted frame was sent by the last
+    // the one in progress. Every frame sent in the window and offered was
+    // admitted, which gives the most refusals. The frames sent in the window
+    // that were not offered (not_offered, such as supervision frames) take
+    // slots of the offered ones. Every admitted frame was sent by the last
     // admission, which comes at most LateAdmission after last_in, or was still
     // held then: in the lowest class up to its threshold in frames of
     // cells_per_frame cells, in each loaded higher class up to
     // frames_per_higher_class, and past the queues up to past_queues. That
     // gives the fewest refusals.
-    function void oversubscribed_drops(int offered, realtime first_out, realtime last_in,
-                                       int wire_bytes, int lowest_threshold, int cells_per_frame,
-                                       int higher_classes, int frames_per_higher_class,
-                                       int past_queues, output int low, output int high);
+    function void oversubscribed_drops(
+        int offered, realtime first_out, realtime last_in, int wire_bytes, int lowest_threshold,
+        int cells_per_frame, int higher_classes, int frames_per_higher_class, int past_queues,
+        output int low, output int high, input int not_offered = 0);
       realtime frame_time;
       realtime window;
       int sent_min;
@@ -1613,13 +1676,59 @@ package bnl_ref_model;
       int queued_max;
       frame_time = realtime'(wire_bytes + WireOverhead) * ByteTime;
       window = last_in - first_out;
-      sent_min = int'($floor(window * (1.0 - ClockTolerance) / frame_time)) - 2;
+      sent_min = int'($floor(window * (1.0 - ClockTolerance) / frame_time)) - 2 - not_offered;
       sent_max = int'($ceil((window + LateAdmission) * (1.0 + ClockTolerance) / frame_time)) + 1;
       queued_max = lowest_threshold / cells_per_frame + frames_per_higher_class * higher_classes +
           past_queues;
       high = offered - sent_min;
       low = offered - sent_max - queued_max;
       if (low < 0) low = 0;
+    endfunction
+
+    // REFUSED COPIES
+    // Copies of a refusable class that a port did not send. A frame's copies
+    // that are open for another reason may be missing without a refusal,
+    // which lowers the certain count.
+    function void refused_copies(int port, int tclass, output int low, output int high);
+      logic [63:0] digest_value;
+      low  = 0;
+      high = 0;
+      if (!refusable_class[port].first(digest_value)) return;
+      do begin
+        expect_t entry;
+        int unsent;
+        int open_copies;
+        if (refusable_class[port][digest_value] != tclass) continue;
+        entry  = expected[port][digest_value];
+        unsent = entry.max_count - entry.got;
+        if (unsent <= 0) continue;
+        open_copies = entry.max_count - entry.min_count - refusable_copies[port][digest_value];
+        high += unsent < refusable_copies[port][digest_value] ? unsent :
+            refusable_copies[port][digest_value];
+        if (unsent > open_copies) low += unsent - open_copies;
+      end while (refusable_class[port].next(
+          digest_value
+      ));
+    endfunction
+
+    // Every admission drop counter of a port with a refusable class, zero
+    // in the classes that must not refuse.
+    function void count_refusals();
+      for (int port = 0; port < 4; port++) begin
+        bit any;
+        any = 0;
+        for (int c = 0; c < NumClasses; c++) any |= refusable[port][c];
+        if (!any) continue;
+        for (int c = 0; c < NumClasses; c++) begin
+          int low;
+          int high;
+          int index;
+          index = port * MibPerPort + int'(MIB_ADMIT_DROP_CLASS0) + c;
+          refused_copies(port, c, low, high);
+          count(index, low);
+          if (high > low) count(index, high - low, 1);
+        end
+      end
     endfunction
 
     // Inserting more live drop entries than the table holds evicts the rest.
@@ -1681,6 +1790,7 @@ package bnl_ref_model;
         ));
       end
       check_sequences();
+      count_refusals();
       return excess;
     endfunction
 
