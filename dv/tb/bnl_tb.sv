@@ -1496,6 +1496,7 @@ module bnl_tb;
   `include "bnl_tb_relearn.svh"
   `include "bnl_tb_ring.svh"
   `include "bnl_tb_hsr.svh"
+  `include "bnl_tb_ring_load.svh"
 
   // TEST DISPATCH
   // A task is copied into the process that calls it, at every call, and the
@@ -1848,6 +1849,8 @@ module bnl_tb;
       "top_hsr_port_load": test_hsr_port_load(MODE_HSR_SAN);
       "top_coupling_port_load": test_hsr_port_load(MODE_HSR_PRP_A);
       "top_coupling_host_refusal": test_coupling_host_refusal();
+      "top_hsr_oversubscribed": test_ring_oversubscribed(MODE_HSR_SAN);
+      "top_coupling_oversubscribed": test_ring_oversubscribed(MODE_HSR_PRP_A);
       default: groups_passed++;
     endcase
     end_group();
