@@ -194,6 +194,7 @@ module bnl_decide_issue
     fields.wrong_lan = rec.parse.wrong_lan;
     fields.size_mismatch = rec.parse.size_mismatch;
     fields.seq = rec.parse.seq;
+    fields.supervision = rec.parse.supervision;
     if (hsr) begin
       // Tagged ring frames, PTP and supervision included, and trailered
       // port 2 frames of the coupling modes take part. Other ring frames
@@ -240,9 +241,13 @@ module bnl_decide_issue
       };
   assign req_set = treq.index[IndexSetLsb+:WideSetW];
 
+  // A supervision frame's key sets the group bit of its source MAC, because
+  // its number can come from another counter than its source's data frames.
+  logic [MacW-1:0] drop_mac;
   drop_key_t frame_drop_key;
 
-  assign frame_drop_key = '{wrap: '0, mac: rec.parse.src_mac, seq: rec.parse.seq};
+  assign drop_mac = rec.parse.src_mac | (MacW'(rec.parse.supervision) << GroupBit);
+  assign frame_drop_key = '{wrap: '0, mac: drop_mac, seq: rec.parse.seq};
 
   // HASHES
   logic [NodeKeyW-1:0] node_hash_key;
@@ -255,7 +260,7 @@ module bnl_decide_issue
   logic [TableBanks-1:0][ProxySetW-1:0] proxy_dst_hash;
 
   assign node_hash_key = load_frame ? learn_mac : req_mac;
-  assign drop_hash_key = load_frame ? {rec.parse.src_mac, rec.parse.seq}
+  assign drop_hash_key = load_frame ? {drop_mac, rec.parse.seq}
                                     : {req_drop_key.mac, req_drop_key.seq};
   assign proxy_hash_key = load_frame ? rec.parse.src_mac : req_mac;
 

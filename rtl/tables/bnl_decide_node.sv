@@ -49,6 +49,7 @@ module bnl_decide_node
   typedef struct packed {
     logic frame;
     slot_frame_t fields;
+    logic numbered;  // takes part and moves the node's sequence state
     logic known;  // node found with a sequence state
     logic hit;
     logic live;
@@ -85,6 +86,7 @@ module bnl_decide_node
   always_ff @(posedge clk) begin
     a.frame         <= res_valid && res_kind == OP_FRAME;
     a.fields        <= res_fields;
+    a.numbered      <= res_fields.part && !res_fields.supervision;
     a.known         <= res_hit && res_data.seq_valid;
     a.hit           <= res_hit;
     a.live          <= res_live;
@@ -156,11 +158,17 @@ module bnl_decide_node
   logic [WrapW-1:0] frame_wrap;
   logic outside;
 
+  // A supervision frame can carry a number from another counter than the
+  // node it names, so it leaves the node's sequence state alone and takes
+  // wrap count 0.
   always_comb begin
     seq_state = a.entry;
     frame_wrap = wrap_from_high;
     outside = 1'b0;
-    if (!a.known) begin
+    if (!a.numbered) begin
+      seq_state  = a.hit ? a.entry : '0;
+      frame_wrap = '0;
+    end else if (!a.known) begin
       seq_state.seq_valid = 1'b1;
       seq_state.highest = a.fields.seq;
       seq_state.wrap = '0;
@@ -206,14 +214,12 @@ module bnl_decide_node
         end
       end
     end
-    if (!a.fields.part) begin
-      seq_state = a.hit ? a.entry : '0;
-    end
   end
 
   typedef struct packed {
     logic frame;
     slot_frame_t fields;
+    logic numbered;
     logic known;
     logic hit;
     logic live;
@@ -230,6 +236,7 @@ module bnl_decide_node
   always_ff @(posedge clk) begin
     b.frame     <= a.frame;
     b.fields    <= a.fields;
+    b.numbered  <= a.numbered;
     b.known     <= a.known;
     b.damaged   <= a.damaged;
     b.silent    <= a.silent;
@@ -238,7 +245,7 @@ module bnl_decide_node
     b.key       <= a.key;
     b.entry     <= a.entry;
     b.seq_state <= seq_state;
-    b.outside   <= a.frame && a.fields.part && outside;
+    b.outside   <= a.frame && outside;
     ext_wrap    <= frame_wrap;
   end
 
@@ -284,7 +291,7 @@ module bnl_decide_node
   assign since_age = now_learn - b.entry.learned;
   assign next_tick = b.entry.learned == now_learn + LearnW'(1);
   assign learned_ahead = b.entry.learned > now_learn;
-  assign first_frame = b.fields.part && !b.known;
+  assign first_frame = b.numbered && !b.known;
   assign held = b.known && ((since_age[LearnW-1] && !next_tick) || b.silent);
 
   // A learn time within 2^14 ticks back takes the top stamp bit from the
@@ -306,7 +313,7 @@ module bnl_decide_node
   end
 
   always_ff @(posedge clk) begin
-    ext_since_on <= b.frame && b.fields.part && since_on;
+    ext_since_on <= b.frame && b.numbered && since_on;
     ext_since    <= since;
     ext_stamp    <= now_drop;
   end

@@ -60,6 +60,7 @@ package bnl_tables_pkg;
     logic use_proxy;
     logic use_box;
     logic sup_mark;  // supervision TLV marks the node a DAN
+    logic supervision;  // numbered apart from every node
     logic trailer_valid;
     logic wrong_lan;
     logic size_mismatch;
