@@ -14,6 +14,7 @@ module bnl_decide_hsr_tb;
   localparam logic [NetIdW-1:0] NetId = 3'd5;
   localparam int DropMaskLsb = 72;
   localparam int DropTimeLsb = 80;
+  localparam logic [MacW-1:0] SupKeyMark = 48'h01_00_00_00_00_00;  // group bit of a supervision key
 
   logic clk;
   logic rst;
@@ -232,7 +233,7 @@ module bnl_decide_hsr_tb;
       c.lan_bit = 1'b0;
       c.seq = r.parse.seq;
       c.name = item.name;
-      key = {r.parse.src_mac, r.parse.seq};
+      key = {r.parse.supervision ? r.parse.src_mac | SupKeyMark : r.parse.src_mac, r.parse.seq};
       bit_of_port = 3'(1 << int'(r.src));
       ring = r.src == PORT_LAN_A || r.src == PORT_LAN_B;
       p2_trailer = coupling_mode() && r.src == PORT_INTERLINK && r.parse.trailer_valid;
@@ -674,6 +675,234 @@ module bnl_decide_hsr_tb;
     check_tables(never);
   endtask
 
+  // SUPERVISION UNDER ANOTHER SOURCE
+  // RedBox R names X and Z in supervision frames from its own counter, which
+  // lies half the space from X's data and jumps 1,499 a frame. Y numbers its
+  // own supervision frames on the numbers of its data. In the coupling modes
+  // the PRP RedBox P sends data on port 2 across a wrap, and supervision for V
+  // on port 2 and through the partner. Every copy pair must resolve as one,
+  // whatever its order, and no supervision number moves a node.
+  task automatic run_sup_other_source();
+    logic [MacW-1:0] node_x;
+    logic [MacW-1:0] node_y;
+    logic [MacW-1:0] node_z;
+    logic [MacW-1:0] redbox;
+    logic [MacW-1:0] prp_box;
+    logic [MacW-1:0] prp_node;
+    logic lan;
+    logic [CoarseW-1:0] now_tick;
+    logic [MacW-1:0] none[$];
+    logic [MacW+SeqW-1:0] wrapped[$];
+    logic [TableEntryW-1:0] entry;
+    table_resp_t resp;
+    string first_names[$];
+    string later_names[$];
+    string who;
+    node_x = NodeMacBase + 16'h0A00;
+    node_y = NodeMacBase + 16'h0C00;
+    node_z = NodeMacBase + 16'h0D00;
+    redbox = NodeMacBase + 16'h0B00;
+    prp_box = DanMacBase + 16'h0100;
+    prp_node = DanMacBase + 16'h0200;
+    lan = this_lan_bit();
+    who = mode.name();
+    cfg.cfg.seq_window <= 16'd200;
+    repeat (4) @(posedge clk);
+
+    for (int i = 0; i < 48; i++) begin
+      frame_rec_t data_a;
+      frame_rec_t data_b;
+      frame_rec_t sup_a;
+      frame_rec_t sup_b;
+      string data_name;
+      string sup_name;
+      data_a = ring_record(PORT_LAN_A, node_x, GroupMac, SeqW'(65500 + i), 4'b0000);
+      data_b = ring_record(PORT_LAN_B, node_x, GroupMac, SeqW'(65500 + i), 4'b0001);
+      sup_a = sup_record(PORT_LAN_A, redbox, SeqW'(30000 + 1499 * i), SupTlvHsr,
+                         i % 2 ? node_z : node_x);
+      sup_b = sup_a;
+      sup_b.src = PORT_LAN_B;
+      sup_b.parse.path_id = 4'b0001;
+      data_name = $sformatf("%s x%0d", who, i);
+      sup_name = $sformatf("%s r%0d", who, i);
+      unique case (i % 4)
+        0: begin
+          add(data_a, {data_name, " on A"});
+          add(sup_a, {sup_name, " on A"});
+          add(data_b, {data_name, " on B"});
+          add(sup_b, {sup_name, " on B"});
+          first_names.push_back({data_name, " on A"});
+          first_names.push_back({sup_name, " on A"});
+          later_names.push_back({data_name, " on B"});
+          later_names.push_back({sup_name, " on B"});
+        end
+        1: begin
+          add(sup_b, {sup_name, " on B"});
+          add(data_a, {data_name, " on A"});
+          add(sup_a, {sup_name, " on A"});
+          add(data_b, {data_name, " on B"});
+          first_names.push_back({sup_name, " on B"});
+          first_names.push_back({data_name, " on A"});
+          later_names.push_back({sup_name, " on A"});
+          later_names.push_back({data_name, " on B"});
+        end
+        2: begin
+          add(data_b, {data_name, " on B"});
+          add(sup_a, {sup_name, " on A"});
+          add(sup_b, {sup_name, " on B"});
+          add(data_a, {data_name, " on A"});
+          first_names.push_back({data_name, " on B"});
+          first_names.push_back({sup_name, " on A"});
+          later_names.push_back({sup_name, " on B"});
+          later_names.push_back({data_name, " on A"});
+        end
+        default: begin
+          add(sup_a, {sup_name, " on A"});
+          add(data_b, {data_name, " on B"});
+          add(data_a, {data_name, " on A"});
+          add(sup_b, {sup_name, " on B"});
+          first_names.push_back({sup_name, " on A"});
+          first_names.push_back({data_name, " on B"});
+          later_names.push_back({data_name, " on A"});
+          later_names.push_back({sup_name, " on B"});
+        end
+      endcase
+
+      // Y's data, then its own supervision on the same number
+      data_name = $sformatf("%s y%0d", who, i);
+      add(ring_record(PORT_LAN_A, node_y, GroupMac, SeqW'(400 + i), 4'b0000), {data_name, " on A"});
+      add(ring_record(PORT_LAN_B, node_y, GroupMac, SeqW'(400 + i), 4'b0001), {data_name, " on B"});
+      first_names.push_back({data_name, " on A"});
+      later_names.push_back({data_name, " on B"});
+      if (i % 4 == 1) begin
+        sup_name = $sformatf("%s ysup%0d", who, i);
+        sup_b = sup_record(PORT_LAN_B, node_y, SeqW'(400 + i - 1), SupTlvHsr, node_y);
+        sup_a = sup_b;
+        sup_a.src = PORT_LAN_A;
+        add(sup_b, {sup_name, " on B"});
+        add(sup_a, {sup_name, " on A"});
+        first_names.push_back({sup_name, " on B"});
+        later_names.push_back({sup_name, " on A"});
+      end
+
+      // P's data on port 2 across its wrap, and its supervision for V
+      if (coupling_mode()) begin
+        data_name = $sformatf("%s p%0d on port 2", who, i);
+        add(trailer_record(prp_box, GroupMac, SeqW'(65520 + i), lan ? LanIdB : LanIdA), data_name);
+        first_names.push_back(data_name);
+        if (i % 6 == 5) begin
+          sup_a = trailer_record(prp_box, SupDst, SeqW'(20000 + i), lan ? LanIdB : LanIdA);
+          sup_a.parse.ethertype = EtherTypeSupervision;
+          sup_a.parse.supervision = 1'b1;
+          sup_a.parse.sup_tlv_type = SupTlvPrpDuplicateDiscard;
+          sup_a.parse.sup_mac = prp_node;
+          sup_b = sup_record(PORT_LAN_A, prp_box, SeqW'(20000 + i), SupTlvPrpDuplicateDiscard,
+                             prp_node);
+          sup_b.parse.path_id = {NetId, !lan};
+          sup_name = $sformatf("%s psup%0d", who, i);
+          if (i % 12 == 5) begin
+            add(sup_a, {sup_name, " on port 2"});
+            add(sup_b, {sup_name, " from partner on A"});
+            first_names.push_back({sup_name, " on port 2"});
+            later_names.push_back({sup_name, " from partner on A"});
+          end else begin
+            add(sup_b, {sup_name, " from partner on A"});
+            add(sup_a, {sup_name, " on port 2"});
+            first_names.push_back({sup_name, " from partner on A"});
+            later_names.push_back({sup_name, " on port 2"});
+          end
+          sup_b.src = PORT_LAN_B;
+          add(sup_b, {sup_name, " from partner on B"});
+          later_names.push_back({sup_name, " from partner on B"});
+        end
+      end
+    end
+    drive_records();
+    drain();
+
+    foreach (first_names[k]) begin
+      check(discard_seen.exists(first_names[k]) && !discard_seen[first_names[k]], $sformatf(
+            "supervision under another source: %s not delivered", first_names[k]));
+    end
+    foreach (later_names[k]) begin
+      check(discard_seen.exists(later_names[k]) && discard_seen[later_names[k]], $sformatf(
+            "supervision under another source: %s delivered a second time", later_names[k]));
+    end
+
+    // X and Y keep the numbers of their data, Z has none, all three are DANs
+    now_tick = time_bus.now[NodeAgeShift+:CoarseW];
+    table_op(TABLE_NODE, TABLE_OP_SEARCH, '0, TableEntryW'(node_x), resp);
+    check(
+        resp.found && resp.entry[MacW+:SeqW] == 16'd11 && resp.entry[MacW+SeqW+:WrapW] == 8'd1
+          && resp.entry[95],
+        $sformatf(
+        "%s: node X highest %0d wrap %0d DAN %0d, expected 11, 1 and 1",
+        who,
+        resp.entry[MacW+:SeqW],
+        resp.entry[MacW+SeqW+:WrapW],
+        resp.entry[95]
+        ));
+    table_op(TABLE_NODE, TABLE_OP_SEARCH, '0, TableEntryW'(node_y), resp);
+    check(resp.found && resp.entry[MacW+:SeqW] == 16'd447 && resp.entry[MacW+SeqW+:WrapW] == 8'd0,
+          $sformatf(
+          "%s: node Y highest %0d wrap %0d, expected 447 and 0",
+          who,
+          resp.entry[MacW+:SeqW],
+          resp.entry[MacW+SeqW+:WrapW]
+          ));
+    table_op(TABLE_NODE, TABLE_OP_SEARCH, '0, TableEntryW'(node_z), resp);
+    check(
+        resp.found && resp.entry[MacW+:SeqW+WrapW] == '0 && resp.entry[95]
+          && CoarseW'(now_tick - resp.entry[96+:CoarseW]) <= 1
+          && CoarseW'(now_tick - resp.entry[112+:CoarseW]) <= 1,
+        $sformatf(
+        "%s: node Z highest %0d wrap %0d DAN %0d seen %0d and %0d at tick %0d",
+        who,
+        resp.entry[MacW+:SeqW],
+        resp.entry[MacW+SeqW+:WrapW],
+        resp.entry[95],
+        resp.entry[96+:CoarseW],
+        resp.entry[112+:CoarseW],
+        now_tick
+        ));
+    if (coupling_mode()) begin
+      table_op(TABLE_NODE, TABLE_OP_SEARCH, '0, TableEntryW'(prp_box), resp);
+      check(resp.found && resp.entry[MacW+:SeqW] == 16'd31 && resp.entry[MacW+SeqW+:WrapW] == 8'd1,
+            $sformatf(
+            "%s: node P highest %0d wrap %0d, expected 31 and 1",
+            who,
+            resp.entry[MacW+:SeqW],
+            resp.entry[MacW+SeqW+:WrapW]
+            ));
+      table_op(TABLE_NODE, TABLE_OP_SEARCH, '0, TableEntryW'(prp_node), resp);
+      check(resp.found && resp.entry[95], $sformatf("%s: node V not marked a DAN", who));
+    end
+    check_counts({who, " supervision under another source"});
+
+    // the entries past X's and P's wrap are searched with wrap count 1
+    foreach (drop_mask[key]) begin
+      if ((key[SeqW+:MacW] == node_x || key[SeqW+:MacW] == prp_box) && key[SeqW-1:0] < 16'd100)
+        wrapped.push_back(key);
+    end
+    foreach (wrapped[k]) begin
+      entry = drop_search_key(wrapped[k][SeqW+:MacW], wrapped[k][SeqW-1:0]);
+      entry[MacW+SeqW+:WrapW] = 8'd1;
+      table_op(TABLE_DROP, TABLE_OP_SEARCH, '0, entry, resp);
+      check(resp.found && int'(resp.entry[DropMaskLsb+:3]) == drop_mask[wrapped[k]], $sformatf(
+            "%s: drop entry %h/%0d of wrap 1 missing or mask %b",
+            who,
+            wrapped[k][SeqW+:MacW],
+            wrapped[k][SeqW-1:0],
+            resp.entry[DropMaskLsb+:3]
+            ));
+      drop_mask.delete(wrapped[k]);
+    end
+    check(wrapped.size() == (coupling_mode() ? 44 : 12), $sformatf(
+          "%s: %0d entries past a wrap", who, wrapped.size()));
+    check_tables(none);
+    cfg.cfg.seq_window <= 16'hFFFF;
+  endtask
+
   // RANDOM RING TRAFFIC
   task automatic run_random(input int frames, input int nodes_count, input int sans,
                             input int reject_rate);
@@ -1103,6 +1332,19 @@ module bnl_decide_hsr_tb;
       "mode_change": run_mode_change();
       "ecc": run_ecc();
       "line_rate": run_line_rate(frames, max_lag);
+      "sup_other_source": begin
+        run_sup_other_source();
+        set_mode(MODE_HSR_PRP_A);
+        repeat (100) @(posedge clk);
+        nodes.delete();
+        drop_mask.delete();
+        run_sup_other_source();
+        set_mode(MODE_HSR_PRP_B);
+        repeat (100) @(posedge clk);
+        nodes.delete();
+        drop_mask.delete();
+        run_sup_other_source();
+      end
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 
