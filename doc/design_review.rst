@@ -930,3 +930,28 @@ test`` on this tree. The ``make model`` runs named are those recorded in
        node kept off port 2), ``tables_decide_hsr_directed`` (ring,
        PRP-side, software-written and unknown destinations in both coupling
        modes) and ``tables_decide_hsr_random_prp_a`` and ``_prp_b``.
+   * - HR-7
+     - A RedBox of another make sends supervision frames for its SAN X from
+       its own source MAC and numbers them from its own counter. The node
+       stage keyed such a frame on X and numbered it from X's sequence
+       state, so it moved X's highest number and wrap count, opened
+       resynchronization runs and was counted out of window, while its drop
+       key took the source MAC with X's wrap count. The two copies of X's
+       next data frame could then take different wrap counts, and the two
+       copies of the supervision frame too. A node numbering its own
+       supervision frames from a counter apart from its data also had them
+       taken for repeats of its data frames. The case was listed as a known
+       issue of the HSR modes before the fix.
+     - high
+     - A supervision frame that takes part learns and refreshes its node but
+       leaves the node's sequence state alone. Its drop key is its source
+       MAC with the group bit set, its sequence number and wrap count 0,
+       with no learn limit, so its copies resolve alike in any order and
+       never meet a data frame's entry. Port 2 supervision frames in the
+       coupling modes follow the same rule, so they meet their ring copies
+       through the partner RedBox whatever the wrap counts of the nodes.
+     - ``tables_decide_hsr_sup_other_source`` (HSR-SAN and both coupling
+       modes), which failed before the fix with data frames delivered twice,
+       X two wraps ahead, supervision frames of one node dropped as ring
+       repeats and PRP supervision frames delivered twice. A top-level test
+       is not yet written.

@@ -1634,8 +1634,8 @@ from the other direction is delivered to port 2 and the host like a first
 copy, so each direction's copy is delivered. It is still checked for repeats
 and still inserts, so none circulates.
 
-A supervision frame behind a tag takes the drop table like other ring frames
-and is passed on by the same rules. It never goes to port 2, and goes to the
+A supervision frame behind a tag takes the drop table under its own key (see
+`Ring duplicates`_) and is passed on by the rules of other ring frames. It never goes to port 2, and goes to the
 host only as a first copy and when the supervision bit of ``HOST_FILTER`` is
 set. The supervision engine learns from both copies (see `Supervision on the
 ring`_). A supervision frame from port 2 is forwarded like any other frame
@@ -1697,6 +1697,30 @@ the host's answer alone keeps a ring copy deliverable when the host refused
 the port 2 copy. A ring copy of the same frame, brought in by the partner
 RedBox, then meets the entry like a copy from the other direction, so the
 host takes each PRP frame once.
+
+Supervision frames that take part, behind a tag or with a valid trailer on
+port 2, are numbered apart from every node. Their sequence number can come
+from another counter than the data frames of their source, and a RedBox can
+send them from its own address for the node that their TLV1 names. Such a
+frame is handled as follows:
+
+- In the node stage it learns or refreshes its node as any frame does (the
+  node named by TLV1, see `Supervision on the ring`_, or else the source). It
+  leaves that node's *h*, *w*, window base, kept frames and
+  resynchronization runs unchanged, and is not counted in
+  ``MIB_OUT_OF_WINDOW``.
+- Its drop-table key is its source MAC with the group bit (bit 40) set, its
+  sequence number and wrap count 0. The lookup is not limited by a learn
+  time.
+
+Both copies of a supervision frame therefore meet in the drop table in either
+order, whatever frames of the named node come between them, and they cannot
+meet the entry of a data frame. A source must not use a supervision sequence
+number again within ``DROP_FORGET``, because the frame then meets its earlier
+entry and is taken as a copy from the other direction or a repeat. A node
+learned from supervision frames alone has no sequence state and reads
+*h* = 0 and *w* = 0. Its first data frame numbers it as a newly learned node
+(see `Node stage`_).
 
 When an insert finds no invalid or expired way among its 16 candidates, it
 replaces the oldest of them, whatever its mask. The replacement is counted in
@@ -1997,7 +2021,7 @@ and are ignored on a write.
      - Field
    * - Drop
      - 47:0
-     - source MAC (key)
+     - source MAC (key), with bit 40 set in the entry of a supervision frame
    * - 
      - 63:48
      - sequence number (key)
