@@ -829,7 +829,7 @@ module bnl_decide_hsr_tb;
             "supervision under another source: %s delivered a second time", later_names[k]));
     end
 
-    // X and Y keep the numbers of their data, Z has none, all three are DANs
+    // X and Y keep the numbers of their data, Z has no sequence state
     now_tick = time_bus.now[NodeAgeShift+:CoarseW];
     table_op(TABLE_NODE, TABLE_OP_SEARCH, '0, TableEntryW'(node_x), resp);
     check(
