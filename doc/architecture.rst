@@ -383,6 +383,13 @@ one 17-bit add or compare chain and a few multiplexers. Because the node table's
 every operation on one entry, two copies of a frame see the node state in
 arrival order, whatever their spacing.
 
+A supervision frame that takes part writes its node back with the sequence
+state it read and takes wrap count 0. The select of that case is a register
+of the first stage and takes the place of the select for frames that do not
+take part, so the node stage keeps its logic depth. The issue stage sets the
+group bit of the source MAC in the frame's drop key, which adds one OR gate
+on one input bit of the drop-table hash.
+
 A kept frame is stored as the highest number when there is none, so the
 entry needs no valid bit for it. One of the two bits this frees holds the
 PRP-side mark of the coupling modes, and the other is stored as zero. The
