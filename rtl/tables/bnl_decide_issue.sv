@@ -205,9 +205,10 @@ module bnl_decide_issue
       fields.trailer_valid = has_tag || port2_trailer;
       fields.own_seq = is_lan || port2_trailer;
     end else begin
+      // Trailered LAN frames take part, supervision included, and PTP event
+      // frames do not.
       fields.learn = is_lan;
-      fields.part = is_lan && rec.parse.trailer_valid && !rec.parse.ptp_event
-          && !rec.parse.supervision;
+      fields.part = is_lan && rec.parse.trailer_valid && !rec.parse.ptp_event;
       fields.sup_mark = is_lan && rec.parse.supervision && dan_tlv;
       fields.trailer_valid = rec.parse.trailer_valid;
       fields.own_seq = is_lan;
