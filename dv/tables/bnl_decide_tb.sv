@@ -320,6 +320,99 @@ module bnl_decide_tb;
     end
   endtask
 
+  // SUPERVISION COPIES
+  // RedBox R names its SANs X and Z in supervision frames from its own
+  // counter, half the space from X's data and 1,499 apart, while X's data
+  // crosses a wrap. DAN Y numbers its own supervision frames on the numbers of
+  // its data. Every copy pair must resolve as one in any order. W sends
+  // supervision without a trailer, which both LANs deliver. LAN B loses the
+  // last frame of R, so its entry stays in the table.
+  localparam logic [MacW-1:0] SupDst = 48'h01_15_4E_00_01_00;
+  localparam logic [MacW-1:0] GroupBitMac = 48'h01_00_00_00_00_00;
+  localparam int SupRounds = 48;
+  localparam int SupIdBase = 500000;
+  localparam logic [MacW-1:0] SupNodeX = NodeMacBase + 48'h0A00;
+  localparam logic [MacW-1:0] SupNodeY = NodeMacBase + 48'h0C00;
+  localparam logic [MacW-1:0] SupNodeZ = NodeMacBase + 48'h0D00;
+  localparam logic [MacW-1:0] SupRedBox = NodeMacBase + 48'h0B00;
+  localparam logic [MacW-1:0] SupNodeW = NodeMacBase + 48'h0E00;
+  localparam logic [MacW-1:0] SupNodeV = NodeMacBase + 48'h0F00;
+  localparam logic [SeqW-1:0] SupLoneSeq = 16'd777;
+
+  int sup_pairs;  // copy pairs that must resolve as one
+
+  function automatic item_t sup_item(input port_e lan, input logic [MacW-1:0] src_mac,
+                                     input logic [SeqW-1:0] seq, input logic [MacW-1:0] named,
+                                     input int frame_id);
+    item_t item;
+    item.rec = make_record(lan, src_mac, seq);
+    item.rec.parse.dst_mac = SupDst;
+    item.rec.parse.ethertype = EtherTypeSupervision;
+    item.rec.parse.supervision = 1'b1;
+    item.rec.parse.sup_tlv_type = SupTlvPrpDuplicateDiscard;
+    item.rec.parse.sup_mac = named;
+    item.frame_id = frame_id;
+    item.reject = 1'b0;
+    return item;
+  endfunction
+
+  function automatic item_t data_item(input port_e lan, input logic [MacW-1:0] src_mac,
+                                      input logic [SeqW-1:0] seq, input int frame_id);
+    item_t item;
+    item.rec = make_record(lan, src_mac, seq);
+    item.frame_id = frame_id;
+    item.reject = 1'b0;
+    return item;
+  endfunction
+
+  task automatic build_supervision();
+    for (int i = 0; i < SupRounds; i++) begin
+      item_t data_a;
+      item_t data_b;
+      item_t sup_a;
+      item_t sup_b;
+      data_a = data_item(PORT_LAN_A, SupNodeX, SeqW'(65500 + i), 100000 + i);
+      data_b = data_item(PORT_LAN_B, SupNodeX, SeqW'(65500 + i), 100000 + i);
+      sup_a = sup_item(PORT_LAN_A, SupRedBox, SeqW'(30000 + 1499 * i),
+                       i % 2 ? SupNodeZ : SupNodeX, SupIdBase + i);
+      sup_b = sup_a;
+      sup_b.rec.src = PORT_LAN_B;
+      sup_b.rec.parse.lan_id = LanIdB;
+      unique case (i % 4)
+        0: items = {items, data_a, sup_a, data_b, sup_b};
+        1: items = {items, sup_b, data_a, sup_a, data_b};
+        2: items = {items, data_b, sup_a, sup_b, data_a};
+        default: items = {items, sup_a, data_b, data_a, sup_b};
+      endcase
+      sup_pairs += 2;
+
+      // Y's data, then its own supervision on a number of its data
+      items.push_back(data_item(PORT_LAN_A, SupNodeY, SeqW'(400 + i), 200000 + i));
+      items.push_back(data_item(PORT_LAN_B, SupNodeY, SeqW'(400 + i), 200000 + i));
+      sup_pairs++;
+      if (i % 4 == 1) begin
+        sup_b = sup_item(PORT_LAN_B, SupNodeY, SeqW'(400 + i - 1), SupNodeY, SupIdBase + 1000 + i);
+        sup_a = sup_b;
+        sup_a.rec.src = PORT_LAN_A;
+        sup_a.rec.parse.lan_id = LanIdA;
+        items = {items, sup_b, sup_a};
+        sup_pairs++;
+      end
+
+      // without a trailer the two copies cannot be told apart, so both pass
+      if (i % 8 == 3) begin
+        sup_a = sup_item(PORT_LAN_A, SupNodeW, SeqW'(i), SupNodeV, SupIdBase + 2000 + 2 * i);
+        sup_a.rec.parse.trailer_valid = 1'b0;
+        sup_a.rec.parse.lan_id = '0;
+        sup_b = sup_a;
+        sup_b.rec.src = PORT_LAN_B;
+        sup_b.frame_id = SupIdBase + 2000 + 2 * i + 1;
+        items = {items, sup_a, sup_b};
+      end
+    end
+    items.push_back(sup_item(PORT_LAN_A, SupRedBox, SupLoneSeq, SupNodeX, SupIdBase + 3000));
+  endtask
+
   // RELEARN WITH LIVE DROP ENTRIES
   // The node reaches wrap 1 through three jumps of 20,000, each a run lost on
   // both LANs, and its entry is then removed while its drop entries are live.
@@ -550,6 +643,8 @@ module bnl_decide_tb;
       if (item.rec.src == PORT_LAN_A || item.rec.src == PORT_LAN_B) begin
         int ext;
         int lan;
+        bit part;
+        bit blind;
         logic [MacW+WrapW+SeqW-1:0] key;
         lan = (item.rec.src == PORT_LAN_B);
         if (!wrong_a.exists(item.rec.parse.src_mac)) begin
@@ -561,9 +656,22 @@ module bnl_decide_tb;
           if (lan == 0) wrong_a[item.rec.parse.src_mac]++;
           else wrong_b[item.rec.parse.src_mac]++;
         end
-        ext = node_step(item.rec.parse.src_mac, item.rec.parse.seq, lan);
-        key = {item.rec.parse.src_mac, WrapW'(ext >> 16), SeqW'(ext)};
-        if (drop_lan.exists(key) && !(blind_valid && item.rec.parse.src_mac == blind_mac)) begin
+        // A supervision frame leaves the node it names without numbers and
+        // takes the drop table under its source with the group bit, wrap 0.
+        part = item.rec.parse.trailer_valid;
+        if (item.rec.parse.supervision) begin
+          logic [MacW-1:0] named;
+          named = (item.rec.parse.sup_tlv_type == SupTlvPrpDuplicateDiscard
+              || item.rec.parse.sup_tlv_type == SupTlvPrpDuplicateAccept)
+              ? item.rec.parse.sup_mac : item.rec.parse.src_mac;
+          if (!nodes.exists(named)) nodes[named] = '{default: 0};
+          key = {item.rec.parse.src_mac | GroupBitMac, WrapW'(0), item.rec.parse.seq};
+        end else begin
+          ext = node_step(item.rec.parse.src_mac, item.rec.parse.seq, lan);
+          key = {item.rec.parse.src_mac, WrapW'(ext >> 16), SeqW'(ext)};
+        end
+        blind = blind_valid && item.rec.parse.src_mac == blind_mac && !item.rec.parse.supervision;
+        if (part && drop_lan.exists(key) && !blind) begin
           discard = 1'b1;
           if (drop_lan[key] != lan) begin
             drop_lan.delete(key);
@@ -577,15 +685,22 @@ module bnl_decide_tb;
         end
         if (lenient) discard = admit.req.discard;
         accept = (discard || item.reject) ? '0 : dest;
-        if (!discard && accept != '0) begin
-          if (stale_lan.exists({item.rec.parse.src_mac, item.rec.parse.seq})) begin
+        if (!discard && accept != '0 && !part) begin
+          if (!delivered.exists(item.frame_id)) delivered[item.frame_id] = 0;
+          delivered[item.frame_id]++;
+          check(delivered[item.frame_id] == 1, $sformatf(
+                "untrailered frame %0d delivered %0d times", item.frame_id,
+                delivered[item.frame_id]));
+        end else if (!discard && accept != '0) begin
+          if (!item.rec.parse.supervision
+              && stale_lan.exists({item.rec.parse.src_mac, item.rec.parse.seq})) begin
             if (stale_lan[{item.rec.parse.src_mac, item.rec.parse.seq}] != lan) begin
               expect_drop_evictions++;
               second_allowed[item.frame_id] = 1;
             end
             stale_lan.delete({item.rec.parse.src_mac, item.rec.parse.seq});
           end
-          if (blind_valid && item.rec.parse.src_mac == blind_mac) begin
+          if (blind) begin
             stale_lan[{item.rec.parse.src_mac, item.rec.parse.seq}] = lan;
           end else begin
             drop_lan[key] = lan;
@@ -848,6 +963,54 @@ module bnl_decide_tb;
       wrong_b.delete(mac);
       break;
     end
+  endtask
+
+  // X and Y keep the numbers of their data, Z and V have none, and both LANs
+  // refreshed Z. The lone frame of R is found under its key and no other.
+  task automatic check_supervision();
+    table_resp_t resp;
+    logic [TableEntryW-1:0] entry;
+    coarse_t now_tick;
+    logic [MacW-1:0] numbered[2] = '{SupNodeX, SupNodeY};
+    now_tick = time_bus.now[NodeAgeShift+:CoarseW];
+    check(now_tick > 2, "supervision: node time too close to zero to tell a refresh");
+    check(nodes[SupNodeX].highest == 11 && nodes[SupNodeX].wrap == 1
+          && nodes[SupNodeY].highest == 447 && nodes[SupNodeY].wrap == 0,
+          "supervision: the model disagrees with the numbers of X and Y written by hand");
+    check(expect_dup_a + expect_dup_b == sup_pairs && expect_same == 0 && expect_outside == 0,
+          $sformatf("supervision: model counts %0d duplicates for %0d pairs, %0d repeats, %0d outside",
+                    expect_dup_a + expect_dup_b, sup_pairs, expect_same, expect_outside));
+
+    foreach (numbered[k]) begin
+      table_op(1'b0, TABLE_NODE, TABLE_OP_SEARCH, '0, TableEntryW'(numbered[k]), resp);
+      check(resp.found && resp.entry[MacW+:SeqW] == SeqW'(nodes[numbered[k]].highest)
+            && resp.entry[MacW+SeqW+:WrapW] == WrapW'(nodes[numbered[k]].wrap) && resp.entry[95],
+            $sformatf("supervision: node %h highest %0d wrap %0d DAN %0d, expected %0d, %0d and 1",
+                      numbered[k], resp.entry[MacW+:SeqW], resp.entry[MacW+SeqW+:WrapW],
+                      resp.entry[95], nodes[numbered[k]].highest, nodes[numbered[k]].wrap));
+    end
+
+    table_op(1'b0, TABLE_NODE, TABLE_OP_SEARCH, '0, TableEntryW'(SupNodeZ), resp);
+    check(resp.found && resp.entry[MacW+:SeqW+WrapW] == '0 && resp.entry[95]
+          && coarse_t'(now_tick - resp.entry[96+:CoarseW]) <= 1
+          && coarse_t'(now_tick - resp.entry[112+:CoarseW]) <= 1,
+          $sformatf("supervision: node Z highest %0d wrap %0d DAN %0d seen %0d and %0d at %0d",
+                    resp.entry[MacW+:SeqW], resp.entry[MacW+SeqW+:WrapW], resp.entry[95],
+                    resp.entry[96+:CoarseW], resp.entry[112+:CoarseW], now_tick));
+    table_op(1'b0, TABLE_NODE, TABLE_OP_SEARCH, '0, TableEntryW'(SupNodeV), resp);
+    check(resp.found && resp.entry[MacW+:SeqW+WrapW] == '0 && resp.entry[95],
+          "supervision: node V named without a trailer not a DAN");
+
+    entry = '0;
+    entry[MacW-1:0] = SupRedBox | GroupBitMac;
+    entry[MacW+:SeqW] = SupLoneSeq;
+    table_op(1'b0, TABLE_DROP, TABLE_OP_SEARCH, '0, entry, resp);
+    check(resp.found && resp.entry[74:72] == 3'b001, $sformatf(
+          "supervision: lone frame of R not found under its key with wrap 0, mask %b",
+          resp.entry[74:72]));
+    entry[MacW-1:0] = SupRedBox;
+    table_op(1'b0, TABLE_DROP, TABLE_OP_SEARCH, '0, entry, resp);
+    check(!resp.found, "supervision: lone frame of R found without the group bit");
   endtask
 
   // SINGLE FLIPS REPAIRED AFTER A SEARCH
@@ -1186,6 +1349,7 @@ module bnl_decide_tb;
       "straddle": build_straddle();
       "quiet_restart": build_quiet_restart();
       "relearn_lan_b_dead": build_relearn_before(1'b0);
+      "supervision": build_supervision();
       "relearn_late_copy", "relearn_same_tick": build_relearn_before(1'b1);
       default:
       build_lan_stream(frames, node_count, start_seq, skew, loss_a, loss_b, other_rate,
@@ -1212,6 +1376,7 @@ module bnl_decide_tb;
       drive_records();
     end
     repeat (200) @(posedge clk);
+    if (scenario == "supervision") check_supervision();
     if ($test$plusargs("repair")) check_repair();
     if ($test$plusargs("turns")) check_turns(40);
     if ($test$plusargs("write_after_search")) check_write_after_search();
