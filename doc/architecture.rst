@@ -571,7 +571,10 @@ The supervision engine builds the box's supervision frame and one per live
 proxy entry at each interval, reading the proxy table through its own table
 port, and injects them through the host channel. It learns DANs from the
 supervision fields that the parser passes on, through the node-table
-pipeline, and runs one silence timer per LAN.
+pipeline, and runs one silence timer per LAN. The node stage comes before the
+drop-table lookup, so a supervision copy that the drop table discards has
+already refreshed its node on its own LAN. The silence timers count every
+good frame at the parser and see both copies as well.
 
 The supervision engine keeps one box-wide SupSequenceNumber. A round due
 while one is running waits for it to finish, and no round starts while both

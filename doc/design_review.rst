@@ -941,7 +941,9 @@ test`` on this tree. The ``make model`` runs named are those recorded in
        copies of the supervision frame too. A node numbering its own
        supervision frames from a counter apart from its data also had them
        taken for repeats of its data frames. The case was listed as a known
-       issue of the HSR modes before the fix.
+       issue of the HSR modes before the fix. In PRP mode a supervision
+       frame from LAN A or B took no part in the drop table, so the host
+       took both LAN copies of every one.
      - high
      - A supervision frame that takes part learns and refreshes its node but
        leaves the node's sequence state alone. Its drop key is its source
@@ -949,9 +951,17 @@ test`` on this tree. The ``make model`` runs named are those recorded in
        with no learn limit, so its copies resolve alike in any order and
        never meet a data frame's entry. Port 2 supervision frames in the
        coupling modes follow the same rule, so they meet their ring copies
-       through the partner RedBox whatever the wrap counts of the nodes.
+       through the partner RedBox whatever the wrap counts of the nodes. In
+       PRP mode a supervision frame from LAN A or B with a valid trailer
+       takes part under the same rule, and its second copy is discarded and
+       counted as a duplicate. Both copies still refresh the named node,
+       because the node stage comes before the drop table. A supervision
+       frame without a trailer takes no part, as before.
      - ``tables_decide_hsr_sup_other_source`` (HSR-SAN and both coupling
        modes), which failed before the fix with data frames delivered twice,
        X two wraps ahead, supervision frames of one node dropped as ring
-       repeats and PRP supervision frames delivered twice. A top-level test
-       is not yet written.
+       repeats and PRP supervision frames delivered twice.
+       ``tables_decide_supervision`` (PRP mode, the same sources with X
+       across a wrap and a window of 200), which failed before the PRP
+       change with 60 of 156 second copies delivered, all of them
+       supervision frames. A top-level test is not yet written.

@@ -676,8 +676,9 @@ destinations of a frame follow from its source and type:
      - after duplicate discard, the interlink with the trailer removed, and
        the host as well when the host filter accepts it
    * - From LAN A or B, supervision
-     - consumed by the supervision engine, and sent to the host as well when
-       the supervision bit of ``HOST_FILTER`` is set
+     - the host when the supervision bit of ``HOST_FILTER`` is set. A frame
+       with a valid trailer goes through duplicate discard, so the host takes
+       only its first copy. The node table learns from both copies.
    * - From LAN A or B, PTP event
      - the interlink, exempt from duplicate discard, so each LAN's copy is
        forwarded. The host as well when the host filter accepts it.
@@ -892,11 +893,12 @@ Duplicate discard
 -----------------
 
 Each frame from LAN A or B goes through the node stage, in one pipeline
-that takes frames in order. Frames with a valid trailer that are neither PTP
-event frames nor supervision frames then take part in the window check and
-the drop table. All other frames pass without a discard decision. In the HSR
-modes the frames that take part and the outcomes of the drop table are those
-of `Ring duplicates`_.
+that takes frames in order. Frames with a valid trailer that are not PTP
+event frames then take part in the window check and the drop table. All
+other frames pass without a discard decision. Supervision frames take part
+under the rules of `Supervision frames in the drop table`_. In the HSR modes
+the frames that take part and the outcomes of the drop table are those of
+`Ring duplicates`_.
 
 Node stage
 ~~~~~~~~~~
@@ -1101,6 +1103,39 @@ lookup. This holds while the network keeps to these limits:
 
 Every comparison of the numbering rules is made on a 16-bit distance taken
 modulo 2\ :sup:`16`, compared as a plain non-negative number.
+
+Supervision frames in the drop table
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A supervision frame that takes part is numbered apart from every node. In
+PRP mode these are the supervision frames from LAN A or B with a valid
+trailer. In the HSR modes they are those behind a tag and, in the coupling
+modes, those with a valid trailer on port 2. Their sequence number can come
+from another counter than the data frames of their source, and a RedBox can
+send them from its own address for the node that their TLV1 names. Such a
+frame is handled as follows:
+
+- In the node stage it learns or refreshes its node as any frame does (the
+  node named by TLV1, see `Supervision frame`_ and `Supervision on the
+  ring`_, or else the source). It leaves that node's *h*, *w*, window base,
+  kept frames and resynchronization runs unchanged, and is not counted in
+  ``MIB_OUT_OF_WINDOW``.
+- Its drop-table key is its source MAC with the group bit (bit 40) set, its
+  sequence number and wrap count 0. The lookup is not limited by a learn
+  time.
+- The lookup has the outcome of any other frame of the mode. In PRP mode the
+  second copy is discarded, removes the entry and is counted in
+  ``MIB_DUP_DISCARD_A`` or ``_B``, and the host takes the first copy alone.
+
+Both copies of a supervision frame therefore meet in the drop table in either
+order, whatever frames of the named node come between them, and they cannot
+meet the entry of a data frame. The node stage comes before the drop table,
+so the discarded copy has still refreshed the named node on its own LAN. A
+source must not use a supervision sequence number again within
+``DROP_FORGET``, because the frame then meets its earlier entry and is taken
+as a second copy or a repeat. A node learned from supervision frames alone
+has no sequence state and reads *h* = 0 and *w* = 0. Its first data frame
+numbers it as a newly learned node (see `Node stage`_).
 
 Errors and recovery
 -------------------
@@ -1635,11 +1670,12 @@ copy, so each direction's copy is delivered. It is still checked for repeats
 and still inserts, so none circulates.
 
 A supervision frame behind a tag takes the drop table under its own key (see
-`Ring duplicates`_) and is passed on by the rules of other ring frames. It never goes to port 2, and goes to the
-host only as a first copy and when the supervision bit of ``HOST_FILTER`` is
-set. The supervision engine learns from both copies (see `Supervision on the
-ring`_). A supervision frame from port 2 is forwarded like any other frame
-from port 2.
+`Supervision frames in the drop table`_) and is passed on by the rules of
+other ring frames. It never goes to port 2, and goes to the host only as a
+first copy and when the supervision bit of ``HOST_FILTER`` is set. The
+supervision engine learns from both copies (see `Supervision on the ring`_).
+A supervision frame from port 2 is forwarded like any other frame from port
+2.
 
 Classes and admission are as in PRP mode, and the HSR tag is not a VLAN tag
 for the class rule. A ring frame passed to the other ring port is admitted
@@ -1699,28 +1735,7 @@ RedBox, then meets the entry like a copy from the other direction, so the
 host takes each PRP frame once.
 
 Supervision frames that take part, behind a tag or with a valid trailer on
-port 2, are numbered apart from every node. Their sequence number can come
-from another counter than the data frames of their source, and a RedBox can
-send them from its own address for the node that their TLV1 names. Such a
-frame is handled as follows:
-
-- In the node stage it learns or refreshes its node as any frame does (the
-  node named by TLV1, see `Supervision on the ring`_, or else the source). It
-  leaves that node's *h*, *w*, window base, kept frames and
-  resynchronization runs unchanged, and is not counted in
-  ``MIB_OUT_OF_WINDOW``.
-- Its drop-table key is its source MAC with the group bit (bit 40) set, its
-  sequence number and wrap count 0. The lookup is not limited by a learn
-  time.
-
-Both copies of a supervision frame therefore meet in the drop table in either
-order, whatever frames of the named node come between them, and they cannot
-meet the entry of a data frame. A source must not use a supervision sequence
-number again within ``DROP_FORGET``, because the frame then meets its earlier
-entry and is taken as a copy from the other direction or a repeat. A node
-learned from supervision frames alone has no sequence state and reads
-*h* = 0 and *w* = 0. Its first data frame numbers it as a newly learned node
-(see `Node stage`_).
+port 2, follow `Supervision frames in the drop table`_.
 
 When an insert finds no invalid or expired way among its 16 candidates, it
 replaces the oldest of them, whatever its mask. The replacement is counted in
