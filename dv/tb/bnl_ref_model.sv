@@ -615,8 +615,17 @@ package bnl_ref_model;
       if (!has_trailer) begin
         count(box_mib(MIB_NO_TRAILER), 1, tolerant || too_long || is_supervision(stored));
       end
+      // A trailered supervision frame is numbered and looked up under its own
+      // source, as a data frame is, so the node its TLV1 names keeps its
+      // numbers and the host takes one of the two copies.
       if (is_supervision(stored)) begin
-        if (host_supervision) expect_frame(PortHost, key(pad60(stored)), 1, 4'b0011, 0);
+        if (!has_trailer) begin
+          if (host_supervision) expect_frame(PortHost, key(pad60(stored)), 1, 4'b0011, 0);
+          return;
+        end
+        if (!discard_pass(port, get_mac(stored, 6), trailer_seq(stored))) return;
+        out = pad60(drop_tail(stored, Trailer));
+        if (host_supervision) expect_frame(PortHost, key(out), tolerant, 4'b0011, 1);
         return;
       end
       if (too_long) begin
