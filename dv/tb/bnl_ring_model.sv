@@ -30,6 +30,7 @@ package bnl_ring_model;
     bit broken[MaxNodes+1];
     bit removes_own[MaxNodes];
     logic [15:0] node_seq[MaxNodes];
+    int node_behind[mac_t];  // SANs a ring node brings in, by that node's index
     logic [15:0] prp_seq = 16'd0;
 
     // TRAFFIC
@@ -162,7 +163,8 @@ package bnl_ring_model;
       frame_key = digest(pad60(valid ? strip_hsr_tag(ring_bytes) : ring_bytes));
       if (node == partner_at && !partner_passes(ring_bytes, dst, frame_key, valid)) return 0;
       if (!valid) return 1;
-      if (src == node_mac(node) && removes_own[node]) begin
+      if ((src == node_mac(node) || (node_behind.exists(src) && node_behind[src] == node)) &&
+          removes_own[node]) begin
         removed_by_source++;
         return 0;
       end
