@@ -1496,6 +1496,7 @@ module bnl_tb;
   `include "bnl_tb_relearn.svh"
   `include "bnl_tb_ring.svh"
   `include "bnl_tb_hsr.svh"
+  `include "bnl_tb_remote_sup.svh"
 
   // TEST DISPATCH
   // A task is copied into the process that calls it, at every call, and the
@@ -1806,6 +1807,8 @@ module bnl_tb;
       "top_ring_prp_a": test_ring_coupling(MODE_HSR_PRP_A);
       "top_ring_prp_b": test_ring_coupling(MODE_HSR_PRP_B);
       "top_ring_faults": test_ring_faults();
+      "top_sup_remote_redbox_prp": test_sup_remote_redbox_prp();
+      "top_sup_remote_redbox_hsr": test_sup_remote_redbox_hsr();
       default: groups_passed++;
     endcase
     end_group();
