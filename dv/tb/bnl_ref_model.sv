@@ -467,6 +467,12 @@ package bnl_ref_model;
       return discard_decide(port, source, seq, extended);
     endfunction
 
+    // Supervision frames are keyed on their source with the group bit set,
+    // their number and wrap count 0, so they never meet a data frame's entry.
+    function mac_t sup_source(mac_t source);
+      return source | 48'h01_00_00_00_00_00;
+    endfunction
+
     // Node stage: learns the source and numbers the frame from the node's
     // highest, with the receiving LAN's kept frame and window runs.
     function logic [23:0] number_frame(int lan, mac_t source, logic [15:0] seq);
@@ -615,15 +621,19 @@ package bnl_ref_model;
       if (!has_trailer) begin
         count(box_mib(MIB_NO_TRAILER), 1, tolerant || too_long || is_supervision(stored));
       end
-      // A trailered supervision frame is numbered and looked up under its own
-      // source, as a data frame is, so the node its TLV1 names keeps its
-      // numbers and the host takes one of the two copies.
+      // A trailered supervision frame takes the drop table under its own key
+      // and leaves every node's numbers alone, so the host takes one copy.
       if (is_supervision(stored)) begin
         if (!has_trailer) begin
           if (host_supervision) expect_frame(PortHost, key(pad60(stored)), 1, 4'b0011, 0);
           return;
         end
-        if (!discard_pass(port, get_mac(stored, 6), trailer_seq(stored))) return;
+        replaced_counted = 0;
+        replaced_expired = 0;
+        if (!discard_decide(port, sup_source(get_mac(stored, 6)), trailer_seq(stored), {
+                8'd0, trailer_seq(stored)
+            }))
+          return;
         out = pad60(drop_tail(stored, Trailer));
         if (host_supervision) expect_frame(PortHost, key(out), tolerant, 4'b0011, 1);
         return;
@@ -865,10 +875,10 @@ package bnl_ref_model;
     // A supervision frame of type 20, 21 or 23 teaches the node table its
     // TLV1 MAC. In the coupling modes the entry is marked PRP-side when the
     // partner RedBox brought the frame in.
-    function void learn_supervision(byte_q_t plain, logic [3:0] path);
+    function bit learn_supervision(byte_q_t plain, logic [3:0] path);
       int offset;
       offset = 12 + 4 * vlan_tags(plain);
-      if (plain.size() < offset + 14) return;
+      if (plain.size() < offset + 14) return 0;
       if (plain[offset+6] inside {SupTlvPrpDuplicateDiscard, SupTlvPrpDuplicateAccept, SupTlvHsr})
       begin
         if (!ring_known.exists(get_mac(plain, offset + 8))) begin
@@ -877,7 +887,9 @@ package bnl_ref_model;
         if (mode_is_coupling(mode) && path[3:1] == prp_net_id) begin
           mark_prp_side(get_mac(plain, offset + 8));
         end
+        return 1;
       end
+      return 0;
     endfunction
 
     // Entries still certain to be in the table: far fewer inserted since
@@ -890,14 +902,19 @@ package bnl_ref_model;
     // so which of them is delivered, and which port counts the other, is
     // open (close).
     function ring_hit_e ring_lookup(int port, mac_t source, logic [15:0] seq, output bit open,
-                                    output bit close, input bit insert = 1);
+                                    output bit close, input bit insert = 1,
+                                    input bit supervision = 0);
       logic [23:0] extended;
       drop_key_t entry_key;
       open = 0;
       close = 0;
-      // a port 2 frame takes the node-stage lane of this RedBox's LAN
-      extended = number_frame(port == PortInterlink ? int'(own_lan_bit()) : port, source, seq);
-      entry_key = {source, extended};
+      if (supervision) begin
+        entry_key = {sup_source(source), 8'd0, seq};
+      end else begin
+        // a port 2 frame takes the node-stage lane of this RedBox's LAN
+        extended = number_frame(port == PortInterlink ? int'(own_lan_bit()) : port, source, seq);
+        entry_key = {source, extended};
+      end
       if (ring_mask.exists(entry_key)) begin
         case (entry_state(
             ring_time[entry_key], 0
@@ -1086,6 +1103,7 @@ package bnl_ref_model;
       bit dst_proxied;
       bit ptp;
       bit supervision;
+      bit named;
       bit close;
       frames_in[port]++;
       if (!admitted_at_port(port, framed, code_error, truncated, tolerant)) begin
@@ -1134,13 +1152,13 @@ package bnl_ref_model;
         return;
       end
 
-      // node stage and drop table
-      if (!ring_known.exists(src)) ring_known[src] = $realtime;
+      // node stage and drop table, a supervision frame learning the node it names
       supervision = is_supervision(plain);
       ptp = is_ptp_event(plain);
-      if (supervision) learn_supervision(plain, path);
-      else if (mode_is_coupling(mode) && path[3:1] == prp_net_id) mark_prp_side(src);
-      hit = ring_lookup(port, src, seq, open, close);
+      named = supervision && learn_supervision(plain, path);
+      if (!named && !ring_known.exists(src)) ring_known[src] = $realtime;
+      if (!supervision && mode_is_coupling(mode) && path[3:1] == prp_net_id) mark_prp_side(src);
+      hit = ring_lookup(port, src, seq, open, close, 1, supervision);
       tolerant = tolerant || open;
       if (hit == RING_REPEAT) begin
         ring_repeats++;
@@ -1310,7 +1328,8 @@ package bnl_ref_model;
       // the entry is inserted only when the host takes the frame
       host_takes = is_supervision(body) ? host_supervision : host_wanted(body);
       if (host_refuses) host_takes = 0;
-      hit = ring_lookup(PortInterlink, get_mac(stored, 6), seq, open, close, host_takes);
+      hit = ring_lookup(PortInterlink, get_mac(stored, 6), seq, open, close, host_takes,
+                        is_supervision(body));
       // A port 2 frame that hits is not counted. Close to its ring copy the
       // box may have taken the ring copy second, which counts.
       if (hit != RING_MISS && close) begin
