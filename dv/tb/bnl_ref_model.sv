@@ -598,6 +598,7 @@ package bnl_ref_model;
       byte_q_t out;
       bit has_trailer;
       bit too_long;
+      logic [15:0] sup_number;
       logic [63:0] digest_value;
       if (mode_is_hsr(mode)) begin
         ring_in(port, framed, code_error, tolerant, truncated);
@@ -630,9 +631,8 @@ package bnl_ref_model;
         end
         replaced_counted = 0;
         replaced_expired = 0;
-        if (!discard_decide(port, sup_source(get_mac(stored, 6)), trailer_seq(stored), {
-                8'd0, trailer_seq(stored)
-            }))
+        sup_number = trailer_seq(stored);
+        if (!discard_decide(port, sup_source(get_mac(stored, 6)), sup_number, {8'd0, sup_number}))
           return;
         out = pad60(drop_tail(stored, Trailer));
         if (host_supervision) expect_frame(PortHost, key(out), tolerant, 4'b0011, 1);
@@ -906,13 +906,13 @@ package bnl_ref_model;
                                     input bit supervision = 0);
       logic [23:0] extended;
       drop_key_t entry_key;
-      open = 0;
+      open  = 0;
       close = 0;
       if (supervision) begin
         entry_key = {sup_source(source), 8'd0, seq};
       end else begin
         // a port 2 frame takes the node-stage lane of this RedBox's LAN
-        extended = number_frame(port == PortInterlink ? int'(own_lan_bit()) : port, source, seq);
+        extended  = number_frame(port == PortInterlink ? int'(own_lan_bit()) : port, source, seq);
         entry_key = {source, extended};
       end
       if (ring_mask.exists(entry_key)) begin

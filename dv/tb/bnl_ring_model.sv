@@ -160,11 +160,12 @@ package bnl_ring_model;
     // Returns 1 when node passes the copy on.
     function bit node_passes(int node, byte_q_t ring_bytes, mac_t dst, mac_t src, bit valid);
       logic [63:0] frame_key;
+      bit own;  // sent by the node or a SAN behind it
       frame_key = digest(pad60(valid ? strip_hsr_tag(ring_bytes) : ring_bytes));
       if (node == partner_at && !partner_passes(ring_bytes, dst, frame_key, valid)) return 0;
       if (!valid) return 1;
-      if ((src == node_mac(node) || (node_behind.exists(src) && node_behind[src] == node)) &&
-          removes_own[node]) begin
+      own = src == node_mac(node) || (node_behind.exists(src) && node_behind[src] == node);
+      if (own && removes_own[node]) begin
         removed_by_source++;
         return 0;
       end
