@@ -77,16 +77,25 @@ function automatic int remote_once_at(int port, logic [63:0] keys[$], string wha
     got = model.expected[port].exists(keys[i]) ? model.expected[port][keys[i]].got : 0;
     if (got != 1) begin
       if (wrong < 4) begin
-        tb_fail($sformatf("%s: port %0d took frame %0d of %0d %0d times: %s", what, port, i,
-                          keys.size(), got, model.description.exists(keys[i]) ?
-                          model.description[keys[i]] : "supervision frame"));
+        tb_fail($sformatf(
+                "%s: port %0d took frame %0d of %0d %0d times: %s",
+                what,
+                port,
+                i,
+                keys.size(),
+                got,
+                model.description.exists(
+                    keys[i]
+                ) ? model.description[keys[i]] : "supervision frame"
+                ));
       end
       wrong++;
     end
   end
   if (wrong != 0) begin
-    tb_fail($sformatf("%s: %0d of %0d frames reached port %0d other than once", what, wrong,
-                      keys.size(), port));
+    tb_fail($sformatf(
+            "%s: %0d of %0d frames reached port %0d other than once", what, wrong, keys.size(), port
+            ));
   end
   return wrong;
 endfunction
@@ -97,8 +106,15 @@ task automatic remote_node_check(mac_t san, logic [15:0] last, string what);
   logic [127:0] entry;
   node_entry(san, found, entry);
   if (!model.nodes.exists(san) || model.nodes[san].highest != last) begin
-    tb_fail($sformatf("%s: model holds node %h at %0d, last data number %0d", what, san,
-                      model.nodes.exists(san) ? int'(model.nodes[san].highest) : -1, last));
+    tb_fail($sformatf(
+            "%s: model holds node %h at %0d, last data number %0d",
+            what,
+            san,
+            model.nodes.exists(
+                san
+            ) ? int'(model.nodes[san].highest) : -1,
+            last
+            ));
     return;
   end
   if (!found) begin
@@ -133,11 +149,15 @@ task automatic remote_counter_check(string what, longint unsigned window_before,
   read_box(MIB_DUP_DISCARD_B, discard_b);
   if (longint'(window_after - window_before) != longint'(model.out_of_window - model_window_before))
   begin
-    tb_fail($sformatf("%s: MIB_OUT_OF_WINDOW rose by %0d, model %0d", what,
-                      window_after - window_before, model.out_of_window - model_window_before));
+    tb_fail($sformatf(
+            "%s: MIB_OUT_OF_WINDOW rose by %0d, model %0d",
+            what,
+            window_after - window_before,
+            model.out_of_window - model_window_before
+            ));
   end
   rise = longint'(discard_a + discard_b - discards_before);
-  low = model.other_lan_discards - model_discards_before;
+  low  = model.other_lan_discards - model_discards_before;
   high = low + model.other_lan_discards_open - model_open_before;
   if (rise < low || rise > high) begin
     tb_fail($sformatf("%s: duplicate discards rose by %0d, model %0d to %0d", what, rise, low, high
@@ -224,8 +244,11 @@ task automatic remote_sup_prp_case(int index, output mac_t san, output mac_t red
   model.count(model.box_mib(MIB_SUP_RX), 2 * sup_frames);
 
   step($sformatf("%s: checks", what));
-  if (remote_once_at(PortInterlink, data_keys, {what, ", SAN data"}) +
-      remote_once_at(PortHost, sup_keys, {what, ", supervision frames"}) != 0) begin
+  if (remote_once_at(
+          PortInterlink, data_keys, {what, ", SAN data"}
+      ) + remote_once_at(
+          PortHost, sup_keys, {what, ", supervision frames"}
+      ) != 0) begin
     remote_failed_cases++;
   end
   remote_node_check(san, data_seq - 16'd1, what);
@@ -259,16 +282,23 @@ task automatic remote_sup_refresh(mac_t san, mac_t redbox, logic [15:0] sup_seq)
   written[127:112] = now - 16'd5;
   table_access(TABLE_NODE, TABLE_OP_WRITE, index, written, found, error, entry);
   model.write_node(san, written[63:48], written[71:64]);
-  push_port(1, new_item(frame_builder::on_lan(
-            remote_sup_frame(redbox, san, SupTlvPrpDuplicateDiscard, sup_seq), sup_seq, 4'hB)));
+  push_port(1, new_item(
+            frame_builder::on_lan(
+                remote_sup_frame(redbox, san, SupTlvPrpDuplicateDiscard, sup_seq), sup_seq, 4'hB)
+            ));
   model.count(model.box_mib(MIB_SUP_RX), 1);
   drain();
   table_access(TABLE_NODE, TABLE_OP_READ, index, '0, found, error, entry);
   if (!found || entry[47:0] != san || !entry[95] || entry[71:48] != written[71:48] ||
       entry[111:96] != now - 16'd5 || (entry[127:112] != now && entry[127:112] != now + 16'd1))
   begin
-    tb_fail($sformatf("node %h after a LAN B supervision frame alone: found %0d, entry %h, now %0d",
-                      san, found, entry, now));
+    tb_fail($sformatf(
+            "node %h after a LAN B supervision frame alone: found %0d, entry %h, now %0d",
+            san,
+            found,
+            entry,
+            now
+            ));
   end
 endtask
 
@@ -341,8 +371,8 @@ task automatic remote_sup_hsr_case(int index);
   data_seq = 16'(c.data_first);
   ring.node_behind[san] = node;
   ring.node_seq[node] = 16'(c.data_first + c.sup_offset);
-  step($sformatf("%s: data from %0d, supervision counter from %0d", what, data_seq,
-                 ring.node_seq[node]));
+  step($sformatf(
+       "%s: data from %0d, supervision counter from %0d", what, data_seq, ring.node_seq[node]));
   remote_counters_before(window_before, discards_before);
   read_box(MIB_SUP_RX, received_before);
   model_window_before = model.out_of_window;
@@ -371,16 +401,20 @@ task automatic remote_sup_hsr_case(int index);
     other = i % 2 == 0 ? 0 : RemoteRingNodes - 1;
     void'(ring.node_send(other, hsr_node_frame(other, random_length(64, 300), 0, san_mac(i % 3))));
     if (i % 2 == 0) begin
-      push_port(2, new_item(frame_builder::on_wire(
-                san_frame(i % 3, random_length(60, 300), ring.node_mac(other)))));
+      push_port(
+          2, new_item(
+          frame_builder::on_wire(san_frame(i % 3, random_length(60, 300), ring.node_mac(other)))));
     end
   end
   drain();
   ring.set_delay_ns(0, short_link);
 
   step($sformatf("%s: checks", what));
-  if (remote_once_at(PortInterlink, data_keys, {what, ", SAN data"}) +
-      remote_once_at(PortHost, sup_keys, {what, ", supervision frames"}) != 0) begin
+  if (remote_once_at(
+          PortInterlink, data_keys, {what, ", SAN data"}
+      ) + remote_once_at(
+          PortHost, sup_keys, {what, ", supervision frames"}
+      ) != 0) begin
     remote_failed_cases++;
   end
   remote_node_check(san, data_seq - 16'd1, what);
@@ -388,8 +422,85 @@ task automatic remote_sup_hsr_case(int index);
                        model_discards_before, model_open_before);
   read_box(MIB_SUP_RX, received_after);
   if (received_after - received_before != longint'(2 * sup_frames)) begin
-    tb_fail($sformatf("%s: MIB_SUP_RX rose by %0d for %0d frames on both ring ports", what,
-                      received_after - received_before, sup_frames));
+    tb_fail($sformatf(
+            "%s: MIB_SUP_RX rose by %0d for %0d frames on both ring ports",
+            what,
+            received_after - received_before,
+            sup_frames
+            ));
+  end
+endtask
+
+// A SAN named by supervision frames alone is a DAN without numbers (h and w
+// read 0), and its first data frame numbers it as a new node. A supervision
+// frame that reaches ring port B alone, through a break next to port A, must
+// then bring the SAN's port B time to the present and leave port A's time and
+// the numbers as they are. The times are first written five ticks back.
+task automatic remote_sup_hsr_alone();
+  localparam int Node = 1;
+  localparam logic [15:0] DataFirst = 16'd20000;
+  logic [63:0] data_keys[$];
+  logic [127:0] entry;
+  logic [127:0] written;
+  logic [31:0] value;
+  logic [15:0] now;
+  bit found;
+  bit error;
+  int index;
+  mac_t san;
+  san = RemoteSanBase + 48'h20;
+  ring.node_behind[san] = Node;
+
+  step("HSR: SAN named by supervision frames alone");
+  for (int i = 0; i < 3; i++) begin
+    void'(ring.node_send(
+        Node, remote_sup_frame(ring.node_mac(Node), san, SupTlvHsr, ring.node_seq[Node])
+    ));
+    drain(1000.0);
+  end
+  node_entry(san, found, entry);
+  if (!found || !entry[95] || entry[71:48] != '0) begin
+    tb_fail($sformatf(
+            "node %h named by supervision frames alone: found %0d, entry %h", san, found, entry));
+  end
+  for (int i = 0; i < 50; i++) begin
+    byte_q_t stored;
+    stored = new_frame(san, random_length(64, 200) - FcsBytes - HsrTag);
+    ring.node_send_copy(Node, stored, DataFirst + 16'(i), TowardA);
+    ring.node_send_copy(Node, stored, DataFirst + 16'(i), TowardB);
+    data_keys.push_back(model.key(pad60(stored)));
+  end
+  drain();
+  void'(remote_once_at(PortInterlink, data_keys, "HSR: data of a SAN first named alone"));
+  remote_node_check(san, DataFirst + 16'd49, "HSR: SAN first named alone");
+
+  step("HSR: supervision frame alone refreshes its SAN on ring port B");
+  node_entry(san, found, entry);
+  reg_read(RegTableIndex, value);
+  index = int'(value[15:0]);
+  now = entry[127:112];
+  written = entry;
+  written[111:96] = now - 16'd5;
+  written[127:112] = now - 16'd5;
+  table_access(TABLE_NODE, TABLE_OP_WRITE, index, written, found, error, entry);
+  model.write_node(san, written[63:48], written[71:64]);
+  ring.break_link(RemoteRingNodes);
+  void'(ring.node_send(
+      Node, remote_sup_frame(ring.node_mac(Node), san, SupTlvHsr, ring.node_seq[Node])
+  ));
+  drain();
+  ring.repair_link(RemoteRingNodes);
+  table_access(TABLE_NODE, TABLE_OP_READ, index, '0, found, error, entry);
+  if (!found || entry[47:0] != san || !entry[95] || entry[71:48] != written[71:48] ||
+      entry[111:96] != now - 16'd5 || (entry[127:112] != now && entry[127:112] != now + 16'd1))
+  begin
+    tb_fail($sformatf(
+            "node %h after a supervision frame on ring port B alone: %0d, %h, now %0d",
+            san,
+            found,
+            entry,
+            now
+            ));
   end
 endtask
 
@@ -402,6 +513,7 @@ task automatic test_sup_remote_redbox_hsr();
   hsr_learn_sans(3);
   drain();
   for (int index = 0; index < RemoteCases; index++) remote_sup_hsr_case(index);
+  remote_sup_hsr_alone();
   $display("BNL_INFO %0d of %0d HSR cases delivered a frame other than once", remote_failed_cases,
            RemoteCases);
 endtask
