@@ -544,7 +544,8 @@ package bnl_ref_model;
       return extended;
     endfunction
 
-    function bit discard_decide(int port, mac_t source, logic [15:0] seq, logic [23:0] extended);
+    function bit discard_decide(int port, mac_t source, logic [15:0] seq, logic [23:0] extended,
+                                input bit insert = 1);
       drop_key_t entry_key;
       entry_key = {source, extended};
       if (verbose) begin
@@ -586,6 +587,7 @@ package bnl_ref_model;
         discards++;
         return 0;
       end
+      if (!insert) return 1;
       if (earlier_entry.exists({source, seq})) begin
         case (entry_state(
             earlier_time[{source, seq}], earlier_back[{source, seq}]
@@ -642,6 +644,8 @@ package bnl_ref_model;
       end
       // A trailered supervision frame takes the drop table under its own key
       // and leaves every node's numbers alone, so the host takes one copy.
+      // The host is its only destination, and a copy the host does not take
+      // inserts no entry.
       if (is_supervision(stored)) begin
         if (!has_trailer) begin
           if (host_supervision) expect_frame(PortHost, key(pad60(stored)), 1, 4'b0011, 0);
@@ -650,7 +654,8 @@ package bnl_ref_model;
         replaced_counted = 0;
         replaced_expired = 0;
         sup_number = trailer_seq(stored);
-        if (!discard_decide(port, sup_source(get_mac(stored, 6)), sup_number, {8'd0, sup_number}))
+        if (!discard_decide(port, sup_source(get_mac(stored, 6)), sup_number, {8'd0, sup_number},
+                            host_supervision && !host_refuses))
           return;
         out = pad60(drop_tail(stored, Trailer));
         if (host_supervision) expect_frame(PortHost, key(out), tolerant, 4'b0011, 1);
