@@ -182,6 +182,8 @@ package bnl_ref_model;
     int frames_in[4] = '{0, 0, 0, 0};
     int frames_out[4] = '{0, 0, 0, 0};
     int supervision_out[3] = '{0, 0, 0};
+    bit reading_counters = 0;  // the counters are being read at the end
+    int supervision_while_reading[2] = '{0, 0};
     int bad_out[4] = '{0, 0, 0, 0};
     int dropped_at_ingress = 0;
 
@@ -1576,6 +1578,12 @@ package bnl_ref_model;
         fail($sformatf("LAN %0d frame not padded before its trailer: %s", port, hex(stored)));
       end
       if (is_supervision(body)) begin
+        // A round can still start while the counters are read at the end,
+        // and a counter read before its frames then misses them.
+        if (reading_counters) begin
+          mib_low[port_mib(port, MIB_TX_FRAMES)]--;
+          supervision_while_reading[port]++;
+        end
         supervision_out[port]++;
         sup_seq[get_mac(body, 6)][trailer_seq(stored)] = 1;
         check_supervision(port, body, trailer_seq(stored));

@@ -686,6 +686,7 @@ module bnl_tb;
     checked = 0;
     model.add_standard_counters();
     if (!model.mib_low.first(index)) return;
+    model.reading_counters = 1;
     do begin
       read_mib(index, value);
       checked++;
@@ -726,7 +727,12 @@ module bnl_tb;
                 ));
       end
     end
+    model.reading_counters = 0;
     $display("BNL_INFO %0d MIB counters compared with the model", checked);
+    if (model.supervision_while_reading[0] + model.supervision_while_reading[1] != 0) begin
+      $display("BNL_INFO supervision frames sent while the counters were read: A=%0d B=%0d",
+               model.supervision_while_reading[0], model.supervision_while_reading[1]);
+    end
   endtask
 
   // END OF TEST

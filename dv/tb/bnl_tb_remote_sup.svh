@@ -329,8 +329,8 @@ task automatic test_sup_remote_redbox_prp();
   end
   remote_sup_refresh(san, redbox, sup_next);
 
-  // The rounds stop before the end, so that no frame is on its way while the
-  // counters are read.
+  // The rounds slow down before the end. A round that was already due can
+  // still fall among the counter reads, and the model allows for its frames.
   reg_write(RegSupInterval, 32'd30518);
   commit();
   drain();
