@@ -686,6 +686,7 @@ module bnl_tb;
     checked = 0;
     model.add_standard_counters();
     if (!model.mib_low.first(index)) return;
+    model.reading_counters = 1;
     do begin
       read_mib(index, value);
       checked++;
@@ -726,7 +727,12 @@ module bnl_tb;
                 ));
       end
     end
+    model.reading_counters = 0;
     $display("BNL_INFO %0d MIB counters compared with the model", checked);
+    if (model.supervision_while_reading[0] + model.supervision_while_reading[1] != 0) begin
+      $display("BNL_INFO supervision frames sent while the counters were read: A=%0d B=%0d",
+               model.supervision_while_reading[0], model.supervision_while_reading[1]);
+    end
   endtask
 
   // END OF TEST
@@ -1500,6 +1506,7 @@ module bnl_tb;
   `include "bnl_tb_hsr.svh"
   `include "bnl_tb_port2_join.svh"
   `include "bnl_tb_ring_load.svh"
+  `include "bnl_tb_remote_sup.svh"
 
   // TEST DISPATCH
   // A task is copied into the process that calls it, at every call, and the
@@ -1816,6 +1823,8 @@ module bnl_tb;
       "top_ring_prp_a": test_ring_coupling(MODE_HSR_PRP_A);
       "top_ring_prp_b": test_ring_coupling(MODE_HSR_PRP_B);
       "top_ring_faults": test_ring_faults();
+      "top_sup_remote_redbox_prp": test_sup_remote_redbox_prp();
+      "top_sup_remote_redbox_hsr": test_sup_remote_redbox_hsr();
       default: groups_passed++;
     endcase
     end_group();
