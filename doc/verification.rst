@@ -109,6 +109,11 @@ Decision     ``tables_decide_random`` (R2, DR-30) the pipeline and tables agains
              cycle, learn times held back. ``tables_decide_table_access`` (R1) table operations among frame records.
              ``tables_decide_turns`` (R1) management and supervision reads, neither served twice in a row.
              ``tables_decide_write_after_search`` (R1) a supervision write right after a management search.
+             ``tables_decide_supervision`` (HR-7) PRP supervision frames of a RedBox naming X and Z from its own counter while X's
+             data crosses a wrap, and a DAN's own supervision frames on the numbers of its data, each pair in four orders at a
+             window of 200. Every pair resolves as one, X keeps its numbers, Z is refreshed on both LANs, and frames without a
+             trailer reach the host from both LANs. ``tables_decide_hsr_sup_other_source`` (H, HR-7) the same behind HSR tags in
+             the three HSR modes, with port 2 supervision frames meeting their ring copies in the coupling modes.
              ``tables_decide_ecc_single``, ``tables_decide_ecc_double`` (R4) single and double-bit table errors.
              ``tables_decide_repair`` (R4) a flipped node entry beside a searched key, counted once and written back.
              ``tables_decide_wrong_lan`` (R4) 6% of copies with the other LanId, counted per node. ``tables_decide_rate_many_nodes``,
@@ -244,13 +249,24 @@ Errors       ``top_ecc_buffer_single`` (R4) a corrected word and ``BUF_ERROR_ADD
              ``top_lan_silent`` (R4) LAN B silent for a life-check interval.
 Supervision  ``top_supervision`` (R5) an interval of one tick. ``top_supervision_tshark`` (R5) decoded by tshark.
              ``top_supervision_learning`` (R5) a DAN learned. ``top_sup_lans_down`` (R5) none while both LANs are disabled.
+             ``top_sup_remote_redbox_prp`` (R5, HR-7) a RedBox of another make sends its SAN's supervision frames from its own
+             address and counter under line-rate traffic, in nine cases of counter offset, window edge, wrap and LAN B lag. Every
+             data and supervision frame is delivered once, none is counted out of window, and a supervision frame alone on LAN B
+             refreshes its SAN. ``top_sup_remote_redbox_hsr`` (R5, HR-7, H) the same nine cases from ring nodes in HSR-SAN, and a
+             SAN named by supervision frames alone reads h = 0 and w = 0.
 Registers    ``top_commit_pending`` (R1) ``STATUS.commit_pending``. ``top_commit_traffic`` (R1) ``HOST_FILTER`` under broadcast.
              ``top_commit_max_len`` (R1) ``MAX_LEN`` in mid-frame. ``top_table_done_irq`` (R1) ``TABLE_ACCESS_DONE``.
              ``top_table_ops`` (R1) each table operation. ``top_regs_access`` (R1, DR-27) reset values, fields, strobes, W1C, W1S,
              reserved addresses. ``top_regs_unaligned`` (DR-27) SLVERR. ``top_regs_shadow`` (DR-27) shadowed registers.
              ``top_regs_same_cycle`` (DR-27) a read and a write on one edge. ``top_regs_counters`` (DR-27) each counter alone.
              ``top_regs_flush_held_host`` (DR-40) the host disabled with its output held. ``top_regs_rx_overflow`` (DR-27) a 3.0 ns
-             core clock, so ``RX_OVERFLOW`` is reached.
+             core clock, so ``RX_OVERFLOW`` is reached. ``top_regs_table_busy`` (R1) writes to ``TABLE_INDEX``, each
+             ``TABLE_DATA`` word and a second start, 0 to 46 core cycles after a start, a refused write leaving the access whole.
+             ``top_regs_counter_words`` (R1) low and high words read in pairs under traffic. ``top_regs_counter_latch`` (R1)
+             counters preloaded below 2^32 and 2^64 through the counter RAM, the high word latched by the last low read of the
+             same or another counter, the wrap to 0. ``top_regs_host_latency`` (R1) 0x08C and 0x09C answer SLVERR.
+             ``top_regs_no_buffer`` (R4) a full buffer, one ``NO_BUFFER`` count per refused frame on each port.
+             ``top_regs_classes`` (R1) class fields at 7 and each interlink threshold at 0 alone, every refusal in the mapped class.
 HSR          ``top_hsr_san`` (H) ``dv/tests/cases/hsr_ring_a.pcap`` and HSR-SAN traffic, checked by ``check_hsr_pcap.py``.
              ``top_hsr_mode_change`` (H) refused commits, PRP to HSR-SAN to HSR-PRP-A to PRP. ``top_hsr_mode_in_flight`` (H) a commit
              held while a stalled host keeps PRP frames (``STATUS.commit_waiting``). ``top_hsr_port_load``,
@@ -270,22 +286,55 @@ HSR          ``top_hsr_san`` (H) ``dv/tests/cases/hsr_ring_a.pcap`` and HSR-SAN 
              ``top_hsr_ring_faults_prp_b`` (H, R4) those faults and a node that stops removing, in the coupling modes.
              ``top_hsr_supervision`` (R5, H) HSR supervision frames, a node learned, each port silent in turn. ``top_ring_san``,
              ``top_ring_prp_a``, ``top_ring_prp_b`` (H) frames among SANs, PRP nodes, ring nodes and the box in each mode.
-             ``top_ring_faults`` (H) lossy links, breaks, a node that stops removing.
+             ``top_ring_faults`` (H) lossy links, breaks, a node that stops removing. ``top_hsr_oversubscribed`` (R3, H) ring
+             pass-through of 70-byte frames back to back into both ring ports beside line-rate SAN frames on port 2, about twice
+             each ring port's line rate, refusals in class 0 alone, counted per port and class and within the range of the
+             admission bounds, nothing else lost, none circulating. ``top_coupling_oversubscribed`` (R3, H) the same in HSR-PRP-A.
+             ``top_coupling_port2_join_prp_a``, ``top_coupling_port2_join_prp_b`` (H) the partner's ring copies of 16 PRP frames,
+             then their port 2 copies, then 16 more with each port 2 copy 3 µs behind, the arrival masks read back as 011 and 111.
 Min, max     The main path (``top_min_lan_to_interlink``, ``top_min_interlink_to_lans``, ``top_max_lan_to_interlink``,
              ``top_max_interlink_to_lans``, P), ``top_ecc_buffer_double`` (``top_min_ecc_buffer_double``,
              ``top_max_ecc_buffer_double``, P, C4), ``top_oversubscribed`` (``top_min_oversubscribed``, P, DR-25,
              ``top_max_oversubscribed``, P) and ``top_hsr_san`` with 40 frames per step (``top_min_hsr_ring``, ``top_max_hsr_ring``,
              P, H). ``top_min_skew_evict`` (P, DR-25) 2,048 frames of skew on 1,024 entries. ``top_min_hsr_drop_full_san``,
              ``top_min_hsr_drop_full_prp_a``, ``top_min_hsr_drop_full_prp_b`` (P, HR-2) 1,280 inserts into 1,024 drop entries, the
-             counted replacements checked.
+             counted replacements checked. ``top_min_regs_access`` (P, R1) ``top_regs_access`` with two classes.
+             ``top_min_regs_classes`` (P, R1) ``top_regs_classes`` with two classes, where 7 is stored as 1.
 Long         ``top_max_skew_line_rate`` (P, T1) 4,000 frames of skew on the max build, no eviction. ``top_seq_wrap_twice`` (C2,
              DR-28) 140,000 frames, extra deliveries counted. ``top_skew_full_long`` (T1) 12,000 frames, 8,000 at full skew.
 ===========  ========================================================================================================================
 
-Two groups of top-level tests are planned and not written, for the register
-rules listed as unchecked under Known issues, and for node and proxy ageing by
-the tick counter itself, which takes at least 16.777 ms of simulated time
-(``top_node_forget`` and ``top_proxy_forget`` write old last-seen times).
+No top-level test ages node and proxy entries by the tick counter itself,
+which takes at least 16.777 ms of simulated time (``top_node_forget`` and
+``top_proxy_forget`` write old last-seen times).
+
+The fault tests check the counters that they drive, exactly where the model
+knows the count and within a range where the interface note leaves it free.
+
+==================================  ==================================  ==========================================
+Counter                             Test                                Check
+==================================  ==================================  ==========================================
+``NO_BUFFER``, each port            ``top_regs_no_buffer``              exactly one per refused frame
+``FLUSHED``, LANs and interlink     ``top_port_disable_lan``,           exactly the frames queued behind the one
+                                    ``_lan_b``, ``_interlink``          on the wire
+``FLUSHED``, LAN A                  ``top_egress_link_drop``            the queued frames, with or without the
+                                                                        cut frame, which the note leaves free
+``FLUSHED``, each port              ``top_ecc_descriptor``,             one per LAN for a poisoned frame, none
+                                    ``top_ecc_buffer_double``           for a stomped one
+``FLUSHED``, LAN A and host         ``top_ecc_next_pointer``,           sent, flushed and refused add up to the
+                                    ``top_regs_flush_held_host``        frames given
+``BUF_UNCORRECTABLE``               ``top_ecc_buffer_double``           exactly one per reading port
+``DESC_``, ``NEXT_UNCORRECTABLE``   ``top_ecc_descriptor``,             at least one, since the note counts each
+                                    ``top_ecc_next_pointer``            read and leaves their number free
+Table ``_UNCORRECTABLE``            ``top_ecc_table``,                  exactly one per injected error
+                                    ``top_regs_counters``
+``AUDIT_RECLAIMED``                 ``top_ecc_descriptor``              1 to the victim's cells, and 0 in
+                                                                        ``top_ecc_descriptor_single`` and
+                                                                        ``top_audit_traffic``
+``DROP_EVICTIONS``                  tests with the second-copy check    exactly the second copies delivered
+``NODE_``, ``PROXY_EVICTIONS``      ``top_tables_full``                 between the surplus and the inserts,
+                                                                        since the hash leaves the sets free
+==================================  ==================================  ==========================================
 
 Admission bounds
 ~~~~~~~~~~~~~~~~
@@ -315,7 +364,22 @@ Test (``make test``)             Frames past queues (bound)  Admissions timed of
 ``top_coupling``                 6 (8), 6 (8), 5 (9)         394/394, 314/314, 174/174            19, 21, 20
 ``top_hsr_ring_break``           6 (8), 6 (8), 6 (9)         1,226/1,226, 1,183/1,183, 309/309    21, 23, 18
 ``top_hsr_errors``               3 (8), 3 (8), 1 (9)         12/18, 15/15, 2/2                    17, 21, 12
+``top_hsr_oversubscribed``       7 (8), 7 (8), 3 (9)         1,506/1,506 (ring), 1,503/1,503      25, 26, 24
+``top_coupling_oversubscribed``  7 (8), 7 (8), 3 (9)         1,503/1,503 (ring), 1,500/1,500      24, 25, 26
 ===============================  ==========================  ===================================  ===============
+
+The ring tests take their refusal range from the same bounds. Each ring port
+is offered the frames that the other ring port passes on and every port 2
+frame, all 70 bytes on the ring (72 ns each). The window runs from the first
+offered frame out on the port to the last frame in on the other ring port or
+on port 2, whichever is later, and a frame sent in the window that was not
+offered (a supervision frame) takes the slot of an offered one. Each higher
+class is fed by two sources, one frame in six of each, so in the wait of nine
+frame times (648 ns) a class holds at most 2 ring frames and 2 port 2 frames.
+With the lowest threshold of 64 one-cell frames, 4 frames in each of classes 3
+and 6 and 8 frames past the queues, 80 frames can still be held at the last
+admission. Over the 107,875 ns window of ring A, with 3,000 frames offered,
+the range is 3,000 - 1,508 - 80 = 1,412 to 3,000 - 1,496 = 1,504.
 
 Cover points
 ------------
