@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run every line of dv/*/tests.list (or tests_long.list) on the simulator and summarize."""
+"""Run the lines of dv/*/tests.list and dv/*/tests_long.list on the simulator and summarize."""
 import argparse
 import glob
 import json
@@ -12,6 +12,8 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 PASS_MARK = "BNL_TEST_PASS"
+COVERAGE_LISTS = ("dv/coverage_tests.list", "dv/coverage_tests_added.list")
+REGRESS_MARK = "run=regress"
 
 
 def top_level_sources(unit):
@@ -29,13 +31,30 @@ def top_level_sources(unit):
     return ["-f", build_list, "-f", "rtl/bnl_checkers.f"]
 
 
-def read_tests(selection, units, list_name):
+def read_names(path):
+    names = set()
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split("#", 1)[0].split()
+                if fields:
+                    names.add(fields[0])
+    return names
+
+
+def read_lines(list_name, units):
+    """Every line of the named lists as a test. A line is NAME FILE_LIST TOP SEED and
+    then words of three kinds: +PLUSARG, random_start=MODULE and the mark
+    run=regress, which leaves the line out of make test. Any other word, a seed
+    that is not a number, a missing file list or a name used twice stops the run."""
     tests = []
+    seen = {}
     for listing in sorted(glob.glob(os.path.join(ROOT, "dv", "*", list_name))):
         unit = os.path.basename(os.path.dirname(listing))
         if units and unit not in units:
             continue
         top_level_sources(unit)
+        where = os.path.relpath(listing, ROOT)
         with open(listing) as handle:
             for number, line in enumerate(handle, 1):
                 line = line.split("#", 1)[0].strip()
@@ -43,12 +62,66 @@ def read_tests(selection, units, list_name):
                     continue
                 fields = line.split()
                 if len(fields) < 4:
-                    sys.exit(f"{listing}:{number}: expected name, file list, top and seed")
+                    sys.exit(f"{where}:{number}: expected name, file list, top and seed")
                 name, file_list, top, seed = fields[:4]
-                if selection and name not in selection:
-                    continue
+                if not seed.isdigit():
+                    sys.exit(f"{where}:{number}: seed {seed} is not a decimal number")
+                if not os.path.exists(os.path.join(ROOT, file_list)):
+                    sys.exit(f"{where}:{number}: no file list {file_list}")
+                if name in seen:
+                    sys.exit(f"{where}:{number}: {name} is also on {seen[name]}")
+                seen[name] = f"{where}:{number}"
+                words = fields[4:]
+                for word in words:
+                    if not (word.startswith("+") or word.startswith("random_start=")
+                            or word == REGRESS_MARK):
+                        sys.exit(f"{where}:{number}: {word} is neither a plusarg, "
+                                 f"random_start=MODULE nor {REGRESS_MARK}")
+                marks = words.count(REGRESS_MARK)
+                if marks > 1:
+                    sys.exit(f"{where}:{number}: {REGRESS_MARK} given twice")
+                if marks and list_name != "tests.list":
+                    sys.exit(f"{where}:{number}: {REGRESS_MARK} in a list that make test "
+                             "never reads")
                 tests.append(dict(unit=unit, name=name, file_list=file_list, top=top,
-                                  seed=seed, plusargs=fields[4:]))
+                                  seed=seed, regress=bool(marks), where=f"{where}:{number}",
+                                  plusargs=[word for word in words if word != REGRESS_MARK]))
+    return tests
+
+
+def read_tests(selection, units, scope):
+    """The lines that a run takes. Named tests are taken from every line of
+    tests.list, marked or not, and of tests_long.list in the long scopes. The
+    selection of make test leaves out the marked lines, and make regress takes
+    every line of both lists."""
+    if scope == "long":
+        tests = read_lines("tests_long.list", units)
+    elif scope == "regress":
+        tests = read_lines("tests.list", units)
+        names = {test["name"]: test["where"] for test in tests}
+        for test in read_lines("tests_long.list", units):
+            if test["name"] in names:
+                sys.exit(f"{test['where']}: {test['name']} is also on {names[test['name']]}")
+            tests.append(test)
+    else:
+        tests = read_lines("tests.list", units)
+    if selection:
+        known = {test["name"] for test in tests}
+        missing = [name for name in selection if name not in known]
+        if missing:
+            sys.exit(f"not on any list of this run: {', '.join(missing)}")
+        return [test for test in tests if test["name"] in selection]
+
+    # Every test of the coverage run stays in the selection
+    if scope == "selection":
+        coverage_names = set()
+        for path in COVERAGE_LISTS:
+            coverage_names |= read_names(os.path.join(ROOT, path))
+        marked = sorted(test["where"] + " " + test["name"] for test in tests
+                        if test["regress"] and test["name"] in coverage_names)
+        if marked:
+            sys.exit("marked " + REGRESS_MARK + " but run by make coverage: " + ", ".join(marked))
+        tests = [test for test in tests if not test["regress"]]
     return tests
 
 
@@ -285,6 +358,11 @@ def main():
     parser.add_argument("--list", default="", help="comma-separated dv folders to run")
     parser.add_argument("--long", action="store_true",
                         help="run the lines of dv/*/tests_long.list instead of tests.list")
+    parser.add_argument("--all", action="store_true",
+                        help="run every line of dv/*/tests.list, those marked run=regress "
+                        "included")
+    parser.add_argument("--regress", action="store_true",
+                        help="run every line of dv/*/tests.list and dv/*/tests_long.list")
     parser.add_argument("--elab-first", action="store_true",
                         help="elaborate each build before its first test and report build "
                         "errors apart")
@@ -308,8 +386,9 @@ def main():
 
     os.makedirs(arguments.build, exist_ok=True)
     units = [unit for unit in arguments.list.split(",") if unit]
-    list_name = "tests_long.list" if arguments.long else "tests.list"
-    tests = read_tests(arguments.select, units, list_name)
+    scope = "regress" if arguments.regress else "long" if arguments.long else (
+        "all" if arguments.all else "selection")
+    tests = read_tests(arguments.select, units, scope)
     known = read_known_failures()
     if not tests:
         sys.exit("no tests selected")
