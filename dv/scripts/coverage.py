@@ -76,7 +76,8 @@ def read_tests(selection):
                               plusargs=[arg for arg in extra if arg.startswith("+")],
                               random_start=any(arg.startswith("random_start=") for arg in extra),
                               dropped=[arg for arg in extra if not arg.startswith(("+",
-                                                                                   "random_start="))]))
+                                                                                   "random_start=",
+                                                                                   "run="))]))
     return tests
 
 
