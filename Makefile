@@ -6,7 +6,7 @@ BUILDS := default pnr min max
 
 include tools/tools.mk
 
-.PHONY: ci lint lint-docs test test-long test-seconds elab model formal formal-ci coverage coverage-full coverage-pick mutants mutants-ci synth synth-pnr \
+.PHONY: ci lint lint-docs test regress test-long test-seconds elab model formal formal-ci coverage coverage-full coverage-pick mutants mutants-ci synth synth-pnr \
   synth-check pnr eq eq-reset gate gate-pnr clean
 
 # Every stage runs, even after an earlier one failed, and make ci fails if any
@@ -64,18 +64,24 @@ TEST_WALL_LIMIT ?= 3600
 # the rate that test showed under load it needs well over an hour.
 TEST_LONG_WALL_LIMIT ?= 14400
 
+# make test runs the lines of dv/*/tests.list that carry no run=regress mark,
+# the selection of CI. make regress runs every line of every list, those of
+# dv/*/tests_long.list included, in its own build folder.
 test:
 	$(TEST_RUNNER) --jobs $(JOBS) --timeout $(TEST_WALL_LIMIT)
+
+regress:
+	$(TEST_RUNNER) --jobs $(JOBS) --regress --build build/regress --timeout $(TEST_LONG_WALL_LIMIT)
 
 # Long runs of dv/*/tests_long.list, outside CI
 test-long:
 	$(TEST_RUNNER) --jobs $(JOBS) --long --timeout $(TEST_LONG_WALL_LIMIT)
 
-# Per-test CPU seconds of the last make test, which order the queue of a fresh
-# build folder
+# Per-test CPU seconds of the last make regress, which order the queue of a
+# fresh build folder
 test-seconds:
-	$(PYTHON) -c 'import json; seconds = json.load(open("build/test/cpu_seconds.json")); \
-	  seconds = {"_written_by": "make test-seconds, from build/test/cpu_seconds.json of a make test run", **seconds}; \
+	$(PYTHON) -c 'import json; seconds = json.load(open("build/regress/cpu_seconds.json")); \
+	  seconds = {"_written_by": "make test-seconds, from build/regress/cpu_seconds.json of a make regress run", **seconds}; \
 	  open("dv/test_seconds.json", "w").write(json.dumps(seconds, indent=1) + "\n")'
 
 test-%:
