@@ -555,27 +555,32 @@ the ``.ci/run`` under Run time of CI.
 Results
 -------
 
-These figures were printed on the HSR RTL before its latest changes (the
-editor's shortest-frame rule, the held mode commit, the PRP-side mark, the
-outputs held off during a core reset). Those of ``make test`` on this tree are
-not recorded, and those of the other PRP tests predate the HSR modes.
+These figures were printed by ``make regress`` on this tree, every line of
+every list, with ``top_seq_restart`` the only failure, as listed.
 
 ==================================  ====================================================================================================
-Test (``make test``)                Result
+Test (``make regress``)             Result
 ==================================  ====================================================================================================
-``top_latency``                     34 port cycles, against 96. The worst of its 16 frames waited a few issue slots for a table scrub of
-                                    the same set, and with the scrub held off it gives 32.
-``top_ptp_residence``               1.490 ns worst correction error, against 6.4 ns.
-``top_oversubscribed``              506 and 505 of 3,375 frames refused on LAN A and B, all in the lowest class and counted, within 488
-                                    to 581.
+``top_latency``                     34 port cycles, against 96. The worst of its 16 frames waits a few issue slots for a table scrub of
+                                    the same set.
+``top_ptp_residence``               1.669 ns worst correction error over 66 copies of 49 Sync frames, against 6.4 ns.
+``top_skew_full``                   5,000 frames of 64 to 1,522 bytes, 1,000 of them at 4,000 frames of skew, none lost, none
+                                    delivered twice, no eviction.
+``top_lan_b_fail_live``             1,800 frames, 1,002 of them lost on the failed LAN, none lost or duplicated at the interlink.
+``top_lan_a_fail_live``             1,800 frames, 1,004 of them lost on the failed LAN, none lost or duplicated at the interlink.
+``top_oversubscribed``              505 of 3,375 frames refused on each LAN, all in the lowest class and counted, within 488 to 581.
+``top_hsr_oversubscribed``          1,431 and 1,430 of 3,000 frames offered to ring A and B refused, all in class 0, within 1,412 to
+                                    1,504 and 1,411 to 1,504. ``top_coupling_oversubscribed`` 1,428 on each ring port.
+``top_egress_link_drop``            FCS stomped and the frame ended 7 port cycles after the fault, against 16.
 ``top_worst_rate``                  11.69 records per 100 core cycles, none lost, no overflow.
 ``top_hsr_latency``                 36 port cycles from ring port A to ring port B, against 96, counted from the edge that drives the
                                     last word, as in ``top_latency``.
-``top_hsr_ptp``                     1.603 ns worst correction error over 48 passed-on copies, against 6.4 ns.
-``top_hsr_san``                     418 ring frames decoded, 318 of them tagged by the box, and 74 port 2 frames, no error.
-``tables_decide_hsr_rate``          5,985 ring records in 68,703 cycles, 8.71 per 100 core cycles (11.5 cycles per record), against the
+``top_hsr_ptp``                     1.622 ns worst correction error, against 6.4 ns.
+``top_hsr_ring_break``              1,197 frames at the interlink, each once, none circulating, with 801 lost on links.
+``top_seq_wrap_twice``              140,000 frames with 7,008 lost on LAN B, each delivered once.
+``tables_decide_hsr_rate``          5,985 ring records in 68,941 cycles, 8.68 per 100 core cycles (11.5 cycles per record), against the
                                     floor of 6. Two ring ports of 64-byte frames bring 5.17.
-``tables_decide_hsr_random_prp_b``  6,965 mixed records in 68,897 cycles, 9.9 cycles per record.
+``tables_decide_hsr_random_prp_b``  6,965 mixed records in 68,567 cycles, 9.8 cycles per record.
 ``tables_decide_hsr_line_rate``     8,108 records in 40,000 cycles (20.3 per 100), each taken at most 33 cycles after its arrival,
                                     against 100.
 ``editor_MODE_port_rate``           1.000 words per port cycle, with no ready cycle left without a word, for every port, mode and edit.
