@@ -964,4 +964,8 @@ test`` on this tree. The ``make model`` runs named are those recorded in
        ``tables_decide_supervision`` (PRP mode, the same sources with X
        across a wrap and a window of 200), which failed before the PRP
        change with 60 of 156 second copies delivered, all of them
-       supervision frames. A top-level test is not yet written.
+       supervision frames. ``top_sup_remote_redbox_prp`` and
+       ``top_sup_remote_redbox_hsr`` (nine cases each of counter offset,
+       window edge, wrap and lag under line-rate traffic), in which the
+       host took both copies of every PRP supervision frame and the HSR
+       node entries took the RedBox's counter before the fix.
