@@ -628,33 +628,41 @@ Synthesis and netlist simulation
 
 ``make synth`` synthesizes the full-size build and ``make synth-pnr`` the
 place-and-route build, each timed at 575 MHz for the core and 156.25 MHz for
-the ports, with platform fakeram and fakeregfile macros. On this tree's RTL
-``make synth`` wrote no warning, and ``make synth-check`` found no path from
-an input pin to an output pin of its netlist.
+the ports, with platform fakeram and fakeregfile macros. On this tree neither
+run wrote a warning. Their notes give the result and latest path, register
+bits that became constants (FLOW-050) and ``rst_core`` taken as asserted at
+the start (FLOW-051). ``make synth-check`` found no path from an input pin to
+an output pin of either netlist.
 
-=====================================  =======  =========  ==========  ============  ===============
+=====================================  =======  =========  ==========  ============  ==================
 Build                                  Cells    Registers  Core slack  Ideal clocks  Make target
-=====================================  =======  =========  ==========  ============  ===============
-Full size (``rtl/build/default.f``)    490,638  119,234    23 ps       -188 ps       ``make synth``
-=====================================  =======  =========  ==========  ============  ===============
+=====================================  =======  =========  ==========  ============  ==================
+Full size (``rtl/build/default.f``)    490,080  118,887    4 ps        -169 ps       ``make synth``
+Place and route (``rtl/build/pnr.f``)  514,824  136,677    62 ps       -88 ps        ``make synth-pnr``
+=====================================  =======  =========  ==========  ============  ==================
 
-The core slack is the synthesis estimate of the layout, on a path from the
-decision pipeline's node operation kind to the node table's write line, and
-the port clocks have at least 1,736 ps to spare. The ideal-clock count, with
-wires estimated by fan-out alone before any repair, misses on paths of port
-1's editor, from the PTP stage's frame offset to its output word and from the
-shift stage's tail to the sequencer. The editor's own layout meets WC setup
-with 93 ps, and the layouts are the timing sign-off. ``make synth-pnr`` was
-last run on an earlier HSR state, so the place-and-route build has no
-synthesis figures of this tree.
+The core slack is the synthesis estimate of the layout, on paths from the
+decision pipeline's node fields to the node table's write line, and the port
+clocks have at least 1,740 ps to spare. The ideal-clock count, with wires
+estimated by fan-out alone before any repair, misses on the host port's
+queue count in the forwarding unit (full size) and on a way select of the
+drop table (place and route). Both units' layouts meet timing, and the
+layouts are the timing sign-off.
 
 ``make gate`` runs the full-size netlist with the ASAP7 cell models and our
 own RAM models (``dv/gate``) in ``top_lan_to_interlink``,
 ``top_interlink_to_lans`` and ``bnl_gate_reset_tb``, which starts from unknown
 values and must find every control output known for 4,000 core cycles after
 the resets. ``make gate-pnr`` does the same on the place-and-route build.
-``make gate`` last passed on an earlier HSR state, and no result of ``make
-gate-pnr`` is recorded.
+Both passed on this tree, each on one core.
+
+=============================  ==============  ================
+Run                            ``make gate``   ``make gate-pnr``
+=============================  ==============  ================
+``bnl_gate_reset_tb``          pass, 21 s      pass, 20 s
+``top_lan_to_interlink``       pass, 329 s     pass, 272 s
+``top_interlink_to_lans``      pass, 274 s     pass, 272 s
+=============================  ==============  ================
 
 Unit layouts
 ------------
@@ -674,31 +682,37 @@ placed on its table inputs after global route otherwise took one path to
 -14 ps. Each macro is moved by less than half a track so that its M4 pins lie
 between two M5 tracks, which keeps the router's access vias off the register
 files' M4 power rails. The node table's layout swaps no pins and rebuilds no
-logic, which keeps its equivalence proof short. The decision pipeline, the
-forwarding unit, the node table, the management block and the supervision
-engine were laid out on this tree's RTL, and the other rows stand for this
-tree's RTL of their units. Cells exclude fill, tap and decap cells, and each
-slack gives the worst and the total negative slack in picoseconds.
+logic, which keeps its equivalence proof short. ``make pnr`` laid out every
+unit of this tree, and the decision pipeline once more after its last RTL
+change (``PNR_UNITS=decide:bnl_decide:bnl_hash_table``). The other units'
+RTL is the same in both, and the three tables kept their module names, so
+their layouts stand. Cells exclude fill, tap and decap cells, and each slack
+gives the worst and the total negative slack in picoseconds.
 
 =============================  =======  ======  ===========  ==========  ===========  ==========  ===  ======
 Unit (``make pnr``)              Cells  Macros  WC setup     WC hold     BC setup     BC hold     DRC  Result
 =============================  =======  ======  ===========  ==========  ===========  ==========  ===  ======
-``bnl_sup``                      2,575       0  183.2 / 0.0  27.1 / 0.0  269.8 / 0.0  32.7 / 0.0    0  pass
-``bnl_ingress``                 14,104       0  14.7 / 0.0   42.6 / 0.0  183.0 / 0.0  30.7 / 0.0    0  pass
-``bnl_port``, LAN A and B       21,341       0  606.1 / 0.0  21.4 / 0.0  817.9 / 0.0  23.3 / 0.0    0  pass
-``bnl_port``, interlink         21,550       0  592.6 / 0.0  18.7 / 0.0  817.7 / 0.0  26.3 / 0.0    0  pass
-``bnl_editor``                  36,590       0  93.3 / 0.0   50.0 / 0.0  209.1 / 0.0  22.7 / 0.0    0  pass
+``bnl_tsu``                      2,348       0  124.2 / 0.0  25.4 / 0.0  600.4 / 0.0  29.2 / 0.0    0  pass
+``bnl_sup``                      2,678       0  174.9 / 0.0  26.1 / 0.0  258.9 / 0.0  31.1 / 0.0    0  pass
+``bnl_ingress``                 14,128       0  13.6 / 0.0   37.3 / 0.0  184.2 / 0.0  34.0 / 0.0    0  pass
+``bnl_port``, LAN A and B       21,658       0  586.1 / 0.0  13.8 / 0.0  813.7 / 0.0  22.8 / 0.0    0  pass
+``bnl_port``, interlink         21,404       0  594.6 / 0.0  13.4 / 0.0  816.8 / 0.0  25.5 / 0.0    0  pass
+``bnl_editor``                  36,519       0  122.3 / 0.0  49.9 / 0.0  235.4 / 0.0  22.2 / 0.0    0  pass
 ``bnl_mgmt``                    38,428       2  16.7 / 0.0   47.1 / 0.0  183.8 / 0.0  10.5 / 0.0    0  pass
-drop table, 1,024 entries       51,383       8  63.0 / 0.0   45.1 / 0.0  582.5 / 0.0  21.8 / 0.0    0  pass
-``bnl_bufmgr``, 64 KiB          83,873       9  27.4 / 0.0   45.9 / 0.0  192.5 / 0.0  0.9 / 0.0     0  pass
-``bnl_fwd``                     79,865       0  61.8 / 0.0   55.4 / 0.0  206.2 / 0.0  25.2 / 0.0    0  pass
-proxy table, 512 entries        40,094       8  99.3 / 0.0   40.9 / 0.0  610.8 / 0.0  22.6 / 0.0    0  pass
-node table, 256 entries        115,979      16  108.0 / 0.0  40.6 / 0.0  612.1 / 0.0  9.7 / 0.0     0  pass
-``bnl_decide``, no tables       42,328       6  73.7 / 0.0   26.2 / 0.0  210.8 / 0.0  17.7 / 0.0    0  pass
+drop table, 1,024 entries       52,811       8  50.1 / 0.0   45.9 / 0.0  579.5 / 0.0  21.9 / 0.0    0  pass
+``bnl_bufmgr``, 64 KiB          87,397       9  13.6 / 0.0   54.4 / 0.0  168.9 / 0.0  2.2 / 0.0     0  pass
+``bnl_fwd``                     80,227       0  183.6 / 0.0  57.6 / 0.0  259.6 / 0.0  25.7 / 0.0    0  pass
+node table, 256 entries        114,273      16  63.1 / 0.0   42.7 / 0.0  588.9 / 0.0  9.8 / 0.0     0  pass
+proxy table, 512 entries        41,315       8  107.2 / 0.0  35.8 / 0.0  607.8 / 0.0  19.1 / 0.0    0  pass
+``bnl_decide``, no tables       42,593       6  52.6 / 0.0   36.2 / 0.0  218.2 / 0.0  6.0 / 0.0     0  pass
 =============================  =======  ======  ===========  ==========  ===========  ==========  ===  ======
 
-The timestamp unit's RTL did not change for the HSR modes. It was not laid
-out or proved again, and passed both before them.
+The thinnest margins are 13.6 ps of WC setup from a unit input to a unit
+output in the ingress unit (``port_rx[2].word[22]`` to ``port_rx[2].ready``)
+and in the buffer manager (``wr.source[0]`` to ``wr.room[1]``), and 2.2 ps of
+BC hold in the buffer manager, into its 2048x39 macro. The decision
+pipeline's hold repair after clock tree synthesis stops at its buffer limit,
+and the repair after global route adds as many again.
 
 Equivalence of the routed units
 -------------------------------
@@ -816,29 +830,28 @@ without failing. Items marked (release) block the release.
   does not say which edge the time reference refers to.
 - ``RX_OVERFLOW`` is reached only with the core clock below its rate
   (``top_regs_rx_overflow``), because the core otherwise drains every FIFO.
-- ``top_random_start_*`` with seed 80 is open under Verilator. That seed
-  tripped a release-unit FIFO assertion and was not run since the checker fix.
-- Table access while ``busy``, the latched high counter word, clamping below
-  eight classes and offsets 0x08C and 0x09C are unchecked, because the
-  register tests run on the default build only.
-- ``top_regs_counters`` leaves ``NO_BUFFER``, ``FLUSHED``, the uncorrectable,
-  audit and eviction counters to the fault tests, whose checks are unreviewed.
+- ``top_regs_counter_latch`` reaches the carry by writing the behavioural
+  counter RAM and the running total of the bound counter checker, because no
+  counter passes 2^32 in simulated time. The netlist runs leave it out, and
+  the latch is not checked across a bus reset.
+- ``top_ecc_descriptor_single`` expects ``DESC_CORRECTED`` to rise by exactly
+  one, which rests on the descriptor write-back of the architecture note,
+  where the interface note counts each read that finds the error.
 - Cell conservation is unbounded only on 4 cells, the hashed-table proof
   leaves out ECC errors and indexed writes of a key held elsewhere, and no job
   proves the release of a handle or loss in the crossing FIFOs.
-- (release) ``make eq`` fails on the decision pipeline, whose proof from
-  power-up finds no relation between the registers of netlist and RTL. Its
-  proof from two reset cycles passes, which does not cover every power-up.
+- EQ_DECIDE_ITEM
 - The whole block, far above 40,000 cells, has not been laid out, so paths
   between units are timed by synthesis alone. The decision pipeline's ports to
   its tables take the unit budget, unchecked against the tables' real times,
   and the 512-entry proxy table is laid out beside a pipeline built for 128.
 - The forwarding unit is laid out at the reduced size, because its full-size
   run left thousands of M4 spacing violations. The ideal-clock count of
-  ``make synth`` misses by 188 ps in port 1's editor, whose layout meets timing.
-- ``make synth-pnr``, ``make gate`` and ``make gate-pnr`` have not been run on
-  this tree's RTL. ``make eq-reset`` gives no pass, because its proofs ended
-  with no answer or are untraced, and was not run with the HSR modes.
+  ``make synth`` misses by 169 ps in the host port's queue count of the
+  forwarding unit and that of ``make synth-pnr`` by 88 ps in the drop table,
+  where both unit layouts meet timing.
+- ``make eq-reset`` gives no pass, because its proofs ended with no answer or
+  are untraced, and was not run with the HSR modes.
 - 112 cover points rest on one picked test each, so a change of such a test's
   stimulus can make ``make coverage`` fail until the list is picked again.
 - The simulator drops the linked form of a model after runs that waited for a
@@ -846,11 +859,7 @@ without failing. Items marked (release) block the release.
   the CPU time. A run stopped while it builds a model can corrupt its cache
   (remove ``build/test/cache`` after such a stop).
 - No test times the cycle in which the audit takes up a committed interval.
-- (release) ``.ci/run`` takes about 97 minutes on two cores by its stages,
-  against 60, mostly ``make test`` (3,146 s) and ``make coverage`` (2,074 s).
-- ``top_min_hsr_ring`` failed once because tshark found its four pcaps damaged
-  (runs of zero bytes inside records), and passed when run again alone. The
-  cause, perhaps a second writer of the same file, was not found.
+- CI_TIME_ITEM
 - An insert replaces the oldest of its 16 candidates, not of the table, so the
   mean entry life bounds the round trip only on average. ``RING_HOLD`` at its
   reset value of 4 ticks counts evictions in a healthy ring at full load with
@@ -858,13 +867,21 @@ without failing. Items marked (release) block the release.
 - A port under continuous load never has the quiet time that restarts the
   admission matching after a mode change, a disable or a reset, so such
   frames are not timed (6 of 18 on ring port A in ``top_hsr_errors``).
-- No top-level test runs ring pass-through at line rate beside port 2 at line
-  rate, because that oversubscribes a ring port and the model has no account
-  of refused ring copies. Nor has ``tables_decide_host_burst`` run with ring
-  records.
-- A supervision frame behind a tag has the TLV1 MAC as node key and the source
-  as drop key. Where they differ and their numbers lie far apart, both copies
-  can take different wrap counts and reach the host (untested).
+- The ring oversubscription tests run HSR-SAN and HSR-PRP-A only and do not
+  check the wait of the higher classes. The model inserts a drop entry for a
+  ring first copy that every destination refuses, where the box inserts none,
+  and no test sends such a copy whose other copy arrives later.
+  ``tables_decide_host_burst`` has not run with ring records.
+- A source that uses a supervision sequence number again within
+  ``DROP_FORGET``, as after a restart of its counter, has those frames taken
+  as copies or repeats until its entries age out (untested). A data frame
+  whose source MAC has the group bit set, which is no valid source, shares
+  the drop keys of that address's supervision frames.
+- The model allows for a supervision round of the box among the counter reads
+  at the end of a test, because the interface note leaves open when a new
+  ``SUP_INTERVAL`` replaces a round already due. On a LAN such a frame lowers
+  the floor of ``MIB_TX_FRAMES`` by one, and on the ring ports and port 2
+  every supervision frame of the box does so, which is wider than needed.
 - An own frame found by the proxy probe still runs the node stage. On a node
   miss with a live victim it delays another learn time by a tick (harmless).
 - The quiet time of the held mode commit (512 core cycles) rests on the stated
@@ -873,10 +890,7 @@ without failing. Items marked (release) block the release.
   scrubs, the host and supervision frames, and has one SAN record of one node.
   The ring model settles a copy's fate as it leaves, so a break spares copies
   in flight.
-- Three cover points are missed, a port 2 copy joining the drop entry of a
-  ring copy at the top level in each coupling mode, because no test of the
-  coverage run sends that order (``tables_decide_hsr_directed`` checks it at
-  the unit). The tables' branch coverage is 90.8 %, close to the floor.
+- The tables' branch coverage stands close to the floor (Coverage figures).
 - In the min build 1,280 inserts of two sources with consecutive numbers left
   896 valid entries of 1,024 and replaced 384, so such traffic uses about
   87.5 % of the drop table (``top_min_hsr_drop_full_san``, default unmeasured).
