@@ -61,9 +61,12 @@ evictions once more than half the drop table has been inserted, and which of
 Test plan
 ---------
 
-A test exists when its line is in a ``tests.list`` file, and ``make test``
-runs every such line, 295 on this tree. Each test name is followed by what it
-covers.
+A test exists when its line is in a ``tests.list`` file. ``make test`` runs
+the lines without the ``run=regress`` mark, 270 of the 311 on this tree, and
+``make regress`` runs every line of every list, the three long runs included.
+``doc/test_selection.rst`` gives the rule of the selection and, for each of
+the 41 top-level tests left out, the selected test of the same feature. Each
+test name is followed by what it covers.
 
 ===========  ====================================================================================================
 Covers       Meaning
@@ -198,8 +201,9 @@ Top-level tests
 
 The folder of a top-level test picks its build (``dv/top``, ``dv/top_min``,
 ``dv/top_max``), and the testbench and model take every size from the build's
-package. ``make test-long`` runs the long lists, ``dv/top/tests_long.list`` and
-``dv/top_max/tests_long.list``, outside CI.
+package. The long lists, ``dv/top/tests_long.list`` and
+``dv/top_max/tests_long.list``, run in ``make regress`` and ``make test-long``,
+outside CI.
 
 ===========  ========================================================================================================================
 Group        Tests (covers) and checks
