@@ -31,8 +31,9 @@ Component                         Job
 ``bnl_ref_model``                 The frames at each egress port with trailers, tags and numbers, and the counters, in
                                   every box mode. Scoreboards check order per source and class, losses and duplicates.
 ``bnl_ring_model``                The HSR ring behind ring ports A and B. Its nodes tag, send both copies, remove their
-                                  own frames and take their unicasts, over links with delay, loss and breaks. In the
-                                  coupling modes one node is the partner RedBox with the other LAN's PRP copies.
+                                  own frames and those of the SANs they bring in, and take their unicasts, over links
+                                  with delay, loss and breaks. In the coupling modes one node is the partner RedBox with
+                                  the other LAN's PRP copies.
 ``dv/scripts/gen_cases.py``       The stimulus pcaps of ``dv/tests/cases``, written with scapy, the FCS from zlib.
 ``dv/scripts/check_prp_pcap.py``  Egress pcaps decoded by tshark's PRP dissectors.
 ``dv/scripts/check_hsr_pcap.py``  Ring and port 2 pcaps decoded by tshark, tag, PathId, LSDUsize, one number for all copies
