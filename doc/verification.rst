@@ -598,10 +598,11 @@ Test (``make regress``)             Result
 Coverage figures
 ~~~~~~~~~~~~~~~~
 
-``make coverage`` ran on this tree the 44 picked tests and the seven of
-``dv/coverage_tests_added.list``, three of them on the min build, whose 1,024
-drop entries fill in a short run. All 51 tests passed under Verilator and
-every unit met the floor. lcov counts a branch once per instance.
+``make coverage`` ran on this tree, in the run of ``.ci/run`` under Run time
+of CI, the 44 picked tests and the nine of ``dv/coverage_tests_added.list``,
+three of them on the min build, whose 1,024 drop entries fill in a short run.
+All 53 tests passed under Verilator and every unit met the floor. lcov counts
+a branch once per instance.
 
 ===========  ========================  ===========================
 Unit         Lines                     Branches
@@ -616,17 +617,17 @@ Unit         Lines                     Branches
 ``mgmt``     96.7 % (768 of 794)       97.3 % (289 of 297)
 ``port``     100.0 % (5 of 5)          100.0 % (24 of 24)
 ``sup``      100.0 % (177 of 177)      99.5 % (440 of 442)
-``tables``   99.3 % (1,133 of 1,141)   90.8 % (6,530 of 7,190)
+``tables``   99.3 % (1,136 of 1,144)   90.8 % (6,535 of 7,196)
 ``top``      100.0 % (14 of 14)        100.0 % (4 of 4)
 ``tsu``      100.0 % (44 of 44)        100.0 % (10 of 10)
-Block        98.9 % (4,687 of 4,739)   94.7 % (15,840 of 16,724)
+Block        98.9 % (4,690 of 4,742)   94.7 % (15,845 of 16,730)
 ===========  ========================  ===========================
 
-296 of 299 cover points were hit, and the run failed on the three missed
-(Known issues), which it preceded in ``dv/coverage_known_misses.txt``. It ran
-alone on two cores and took 2,074 s, of which 140 CPU seconds went to
-verilating, 2,138 to the C++ builds (774 for the min model) and 1,598 to the
-runs.
+All 299 cover points were hit, and ``dv/coverage_known_misses.txt`` is
+empty. The three points of a port 2 copy joining the drop entry of a ring
+copy are reached by ``top_coupling_port2_join_prp_a`` and ``_prp_b``. The
+stage took 1,236 s on two cores, of which 97 CPU seconds went to verilating,
+1,196 to the C++ builds (433 for the min model) and 784 to the runs.
 
 Synthesis and netlist simulation
 --------------------------------
@@ -770,36 +771,36 @@ after 2,243 s and 1,127 s, so ``make eq`` from power-up is the sign-off.
 Run time of CI
 --------------
 
-CI must finish ``.ci/run`` within 60 minutes on two cores and aims at half an
-hour. The test runner builds each model alone first and then runs the tests
-longest first by the CPU seconds of ``dv/test_seconds.json`` (``make
-test-seconds``). We ran ``.ci/run`` on a clean clone of this tree before its
-last fixes (the reset gating of the supervision and management outputs, the
-min build in ``make coverage``, the known misses) on two of eight cores, with
-the other six busy. It took 4,500 s and failed, because ``make coverage``
-stopped at once on an option that skipped the min-build tests of its list.
+The project's CI budget is 60 minutes for ``.ci/run`` on two cores, and the
+requirements aim at half an hour. ``make test`` runs the selection of
+``doc/test_selection.rst``, and the test runner builds each model alone first
+and then runs the tests longest first by the CPU seconds of
+``dv/test_seconds.json``. We ran ``.ci/run`` on a clean clone of this tree
+(commit 3540423, whose later commits change documents only) with an empty
+``HOME``, confined to two cores of an eight-core machine by ``taskset -c 0,1``
+with nothing else running. It passed in 2,700 s (45.0 minutes) and 5,289 CPU
+seconds (user and system).
 
-=======================  ================  ===============
+=======================  ================  ===================================
 Stage of ``make ci``     Two cores, wall   CPU s
-=======================  ================  ===============
-``make lint``, ``elab``  41 s              not taken apart
-``make test``            3,146 s           6,194
-``make coverage``        failed at 0 s     none
-``make formal``          479 s, alone      not taken apart
-``make mutants-ci``      835 s             1,618
-=======================  ================  ===============
+=======================  ================  ===================================
+``make lint``, ``elab``  23 s              not taken apart
+``make test``            1,176 s           2,344 in the runs, 270 tests
+``make coverage``        1,236 s           97 verilate, 1,196 C++, 784 runs
+``make formal``          482 s, beside     not taken apart
+``make mutants-ci``      265 s             502 in the rows
+=======================  ================  ===================================
 
-``make test`` ran 290 tests there (289 passed, ``top_seq_restart`` failed as
-listed). Eight of 28 models lost their linked form after the first phase, the
-default top-level model among them, so most top-level tests ran in the slower
-form (``tools/README.rst``). ``make coverage`` with the fixed option ran alone
-on two other cores in 2,074 s. M53 took 257 s to its cycle watchdog under
-``top_host``, where ``mgmt_reset_host_offer`` now kills it in 3 CPU s. With
-coverage in place of the formal stage beside it, the stages add up to about
-6,100 s (102 min), and to about 97 min with M53's cheaper killer, against 60,
-a missed target. ``make test`` of this tree, on six cores of the same machine,
-passed 294 of 295 tests (``top_seq_restart`` as listed) in 925 s and 5,233 CPU
-s, with three of its models in the slower form.
+``make test`` passed 269 of its 270 tests, with ``top_seq_restart`` failing
+as listed. Nine of its models got the simulator's slow-form marker, and one
+ended without its linked form (``tools/README.rst``). ``make coverage`` ran
+its 53 tests under Verilator, ``make formal`` passed its eight jobs, and
+``make mutants-ci`` killed 50 rows and proved M35 equivalent.
+
+We also measured the simulator's own ways of running a regression, its batch
+form and its compiled form, on six top-level tests. Neither halved the time
+of the runner (``tools/README.rst``), so the runner is unchanged and the cut
+comes from the selection.
 
 Known issues
 ------------
@@ -864,7 +865,6 @@ without failing. Items marked (release) block the release.
   the CPU time. A run stopped while it builds a model can corrupt its cache
   (remove ``build/test/cache`` after such a stop).
 - No test times the cycle in which the audit takes up a committed interval.
-- CI_TIME_ITEM
 - An insert replaces the oldest of its 16 candidates, not of the table, so the
   mean entry life bounds the round trip only on average. ``RING_HOLD`` at its
   reset value of 4 ticks counts evictions in a healthy ring at full load with
