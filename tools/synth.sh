@@ -8,6 +8,11 @@ shift 2
 threads=${SYNTH_THREADS:-4}
 mkdir -p "$out"
 
+# Stages of an earlier run go first, so that none is taken for a hint of this one
+if [ -n "${SYNTH_STAGES:-}" ]; then
+  rm -rf "$SYNTH_STAGES"
+fi
+
 gatesyn tools/synth.tcl "$build" "$out" "$threads" "$@" 2>&1 | tee "$out/synth.log"
 
 # Warnings that let simulation and the netlist differ are design defects.

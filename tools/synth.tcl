@@ -1,6 +1,20 @@
 # Words: BUILD OUT_DIR THREADS [KEPT_MODULE ..]
+# SYNTH_TOP synthesizes one unit alone, with the modules of SYNTH_BOXES as black
+# boxes, and SYNTH_STAGES names a folder for the stages.
 lassign $argv build out threads
 set kept [lrange $argv 3 end]
+proc setting {name} {
+  if {[info exists ::env($name)]} {
+    return $::env($name)
+  }
+  return ""
+}
+set top [setting SYNTH_TOP]
+if {$top eq ""} {
+  set top bnl_top
+}
+set boxes [setting SYNTH_BOXES]
+set stages [setting SYNTH_STAGES]
 set libs $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
 # LIBRARIES
@@ -46,7 +60,15 @@ set define_args {}
 foreach define [concat BNL_MACRO_RAMS $defines] {
   lappend define_args -define $define
 }
-read_rtl -top bnl_top {*}$define_args {*}$files
+if {$top eq "bnl_top"} {
+  read_rtl -top bnl_top {*}$define_args {*}$files
+} else {
+  set box_args {}
+  foreach box $boxes {
+    lappend box_args -blackbox $box
+  }
+  read_rtl -top $top {*}$box_args -boxes_by_parameters {*}$define_args {*}$files
+}
 if {[llength $kept]} {
   set_keep_hierarchy -ports {*}$kept
 }
@@ -55,9 +77,18 @@ if {[llength $kept]} {
 set_thread_count $threads
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_design_rules -same_polarity
-read_sdc syn/bnl_top.sdc
+if {$top eq "bnl_top"} {
+  read_sdc syn/bnl_top.sdc
+} else {
+  read_sdc syn/bnl_unit.sdc
+}
 
-synthesize
+# The stages guide the equivalence checker and leave the netlist as it is.
+if {$stages ne ""} {
+  synthesize -stages $stages
+} else {
+  synthesize
+}
 
 # REPORTS
 report_results > $out/results.txt
@@ -66,7 +97,11 @@ report_memories > $out/memories.txt
 report_estimate -path_count 4 > $out/estimate.txt
 report_checks -path_count 20 -format end > $out/worst.txt
 report_checks -path_count 1 > $out/worst_path.txt
-foreach clock {clk_core lan_a_clk lan_b_clk interlink_clk} {
+set clocks {clk_core lan_a_clk lan_b_clk interlink_clk}
+if {$top ne "bnl_top"} {
+  set clocks clk_core
+}
+foreach clock $clocks {
   report_checks -to [get_clocks $clock] -path_count 5 > $out/clock_$clock.txt
 }
 
@@ -74,4 +109,4 @@ foreach clock {clk_core lan_a_clk lan_b_clk interlink_clk} {
 # cannot hold after layout
 report_checks -from [all_inputs] -to [all_outputs] -path_count 50 -format end > $out/pin_to_pin.txt
 
-write_netlist $out/bnl_top.v
+write_netlist $out/$top.v
