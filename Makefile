@@ -7,7 +7,7 @@ BUILDS := default pnr min max
 include tools/tools.mk
 
 .PHONY: ci lint lint-docs test regress test-long test-seconds elab model formal formal-ci coverage coverage-full coverage-pick mutants mutants-ci synth synth-pnr \
-  synth-check pnr eq eq-reset gate gate-pnr clean
+  synth-check pnr eq eq-stages eq-reset gate gate-pnr clean
 
 # Every stage runs, even after an earlier one failed, and make ci fails if any
 # stage did. Lint and elaboration run side by side, as each of their steps
@@ -251,12 +251,22 @@ EQ_UNITS ?= tsu:bnl_tsu sup:bnl_sup ingress:bnl_ingress \
   node_table:bnl_hash_table__9a0b3a11:Entries=256,KeyW=48,PayloadW=182,WriteDelay=11,StaleKeyW=0 \
   decide:bnl_decide::bnl_hash_table
 EQ_FULL_UNITS ?= proxy_table_full:bnl_hash_table__3031a82d:Entries=512,KeyW=48,PayloadW=16,WriteDelay=9,StaleKeyW=0,ReportDamaged=0
+# EQ_HINTS may name a folder of synthesis stages for the units of EQ_UNITS. The
+# stages steer the search and change no claim.
+EQ_HINTS ?=
 eq:
 	rm -f build/eq/summary.txt
 	status=0; \
-	$(EQ_SCRIPT) $(EQ_PNR_DIR) $(EQ_UNITS) || status=1; \
-	EQ_BUILD=default $(EQ_SCRIPT) $(EQ_PNR_DIR) $(EQ_FULL_UNITS) || status=1; \
+	EQ_HINTS=$(EQ_HINTS) $(EQ_SCRIPT) $(EQ_PNR_DIR) $(EQ_UNITS) || status=1; \
+	EQ_HINTS= EQ_BUILD=default $(EQ_SCRIPT) $(EQ_PNR_DIR) $(EQ_FULL_UNITS) || status=1; \
 	exit $$status
+
+# The decision pipeline synthesized alone, its tables as black boxes, for the
+# stages that steer its proof (EQ_HINTS=build/synth/decide/stages). The stages
+# of the synthesis that make pnr cuts the units from are too large to be read.
+eq-stages:
+	SYNTH_TOP=bnl_decide SYNTH_BOXES=bnl_hash_table SYNTH_STAGES=build/synth/decide/stages \
+	  $(SYNTH_SCRIPT) pnr build/synth/decide
 
 # The routed units from their resets rather than from power-up, with the first
 # difference written as waves in build/eq_reset/NAME. Each unit's registers
