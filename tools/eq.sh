@@ -17,6 +17,7 @@ mode=${EQ_MODE:-replace}
 build=${EQ_BUILD:-pnr}
 unreset_list=${EQ_UNRESET_LIST:-syn/unreset_registers.txt}
 output_list=${EQ_OUTPUT_LIST:-syn/eq_reset_outputs.txt}
+hints=${EQ_HINTS:-}
 libs=$FLOW_HOME/platforms/asap7/lib/NLDM
 cells="$libs/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz $libs/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
   $libs/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz $libs/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
@@ -153,6 +154,17 @@ for unit in "$@"; do
     candidate_netlists="'in/net.v', 'in/assembled.v'"
     candidate_top=${module}_assembled
   fi
+  # Synthesis stages as hints. They steer the search only, and are linked below
+  # the work folder, as the tool reads no input outside it.
+  if [ -n "$hints" ]; then
+    if ! compgen -G "$hints/ladder.txt*" > /dev/null; then
+      echo "$unit FAIL no synthesis stages in $hints" | tee -a "$summary"
+      status=1
+      continue
+    fi
+    cp -al "$(readlink -f "$hints")" "$work/in/hints" 2>/dev/null || cp -r "$(readlink -f "$hints")" "$work/in/hints"
+  fi
+
   golden_files="'in/ref.v', 'in/ref.v.boxes'"
   candidate_files="$candidate_netlists, 'in/ref.v.boxes'"
   golden_top=$rtl_module
@@ -206,6 +218,7 @@ for unit in "$@"; do
     echo "clock: $(quoted_list "${clocks[@]}")"
     # Several clocks leave pulses on clocks and crossings unchecked.
     [ ${#clocks[@]} -gt 1 ] && echo "control_rule: off"
+    [ -n "$hints" ] && echo "hints: ['in/hints']"
     echo "threads: $threads"
     echo "budget_wall_s: $wall"
     echo "report_json: report.json"
@@ -226,6 +239,7 @@ for unit in "$@"; do
     [ $exit_code -eq 124 ] && verdict="time-out after $seconds s"
   fi
   stamp="netlist $(sha256sum < "$work/in/net.v" | cut -c1-12) of $(date -u -r "$netlist" +%H:%M)"
+  [ -n "$hints" ] && stamp="$stamp, hints $hints"
   [ "$mode" = reset ] && stamp="$stamp, $(sed -n 's/.*; \([0-9]* registers with unset bits\).*/\1 listed/p' "$work/unreset.txt"), $(head -1 "$work/view.txt")"
   echo "$unit $result mode $mode exit $exit_code ${seconds} s, $stamp: ${verdict:-no verdict line}" | tee -a "$summary"
 done
