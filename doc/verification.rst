@@ -609,10 +609,9 @@ Unit         Lines                     Branches
 Block        98.9 % (4,690 of 4,742)   94.7 % (15,845 of 16,730)
 ===========  ========================  ===========================
 
-All 299 cover points were hit, and ``dv/coverage_known_misses.txt`` is
-empty. The three points of a port 2 copy joining the drop entry of a ring
-copy are reached by ``top_coupling_port2_join_prp_a`` and ``_prp_b``. The
-stage took 1,236 s on two cores, of which 97 CPU seconds went to verilating,
+All 299 cover points were hit, ``dv/coverage_known_misses.txt`` is empty,
+and ``top_coupling_port2_join_prp_a`` and ``_prp_b`` reach the port 2 joins.
+The stage took 1,236 s on two cores, of which 97 CPU seconds went to verilating,
 1,196 to the C++ builds (433 for the min model) and 784 to the runs.
 
 Synthesis and netlist simulation
@@ -779,9 +778,8 @@ ended without its linked form (``tools/README.rst``). ``make coverage`` ran
 its 53 tests under Verilator, ``make formal`` passed its eight jobs, and
 ``make mutants-ci`` killed 50 rows and proved M35 equivalent.
 
-The simulator's batch and compiled forms did not halve the runner's time on
-six top-level tests (``tools/README.rst``), so the cut comes from the
-selection.
+The simulator's batch and compiled forms did not halve the runner's time
+(``tools/README.rst``), so the cut comes from the selection.
 
 Known issues
 ------------
@@ -827,11 +825,10 @@ without failing. Items marked (release) block the release.
 - Cell conservation is unbounded only on 4 cells, the hashed-table proof
   leaves out ECC errors and indexed writes of a key held elsewhere, and no job
   proves the release of a handle or loss in the crossing FIFOs.
-- The decision pipeline's proof from two reset cycles gives no answer on its
-  layout, with or without hints. Its proof from power-up passes only with the
-  stages of ``make eq-stages`` as hints (``EQ_HINTS``). Without them it gave
-  no answer on the earlier layouts and was not run on this one, so a plain
-  ``make eq`` is not the sign-off of that unit.
+- The decision pipeline's proof from two reset cycles gives no answer, with
+  or without hints. Its proof from power-up passes with the hints of ``make
+  eq-stages`` and gave no answer without them on earlier layouts, so a plain
+  ``make eq`` is not that unit's sign-off.
 - The whole block, far above 40,000 cells, has not been laid out, so paths
   between units are timed by synthesis alone. The decision pipeline's ports to
   its tables take the unit budget, unchecked against the tables' real times,
@@ -845,9 +842,8 @@ without failing. Items marked (release) block the release.
   are untraced, and was not run with the HSR modes.
 - 112 cover points rest on one picked test each, so a change of such a test's
   stimulus can make ``make coverage`` fail until the list is picked again.
-- The simulator drops the linked form of a model after runs that waited for a
-  core, even when built alone first, and later tests take two to three times
-  the CPU time. A run stopped while it builds a model can corrupt its cache
+- The simulator drops the linked form of some models after runs that waited
+  for a core. A run stopped while it builds a model can corrupt its cache
   (remove ``build/test/cache`` after such a stop).
 - No test times the cycle in which the audit takes up a committed interval.
 - An insert replaces the oldest of its 16 candidates, not of the table, so the
