@@ -2,7 +2,6 @@
 import argparse
 import collections
 import concurrent.futures
-import fcntl
 import glob
 import json
 import os
@@ -13,6 +12,8 @@ import subprocess
 import sys
 import threading
 import time
+
+from build_folder import hold_build_folder
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 PASS_MARK = "BNL_TEST_PASS"
@@ -414,24 +415,6 @@ def report(design, covers, build_dir, out):
     return below, missed, absent
 
 
-def hold_build_folder(build_dir):
-    """Takes the build folder for this run alone. Two runs in one folder would
-    write the same logs and pcaps, and a pcap that two simulations write at once
-    gets runs of zero bytes where one of them truncated it under the other."""
-    handle = open(os.path.join(build_dir, "runner.lock"), "a+")
-    try:
-        fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
-    except BlockingIOError:
-        handle.seek(0)
-        holder = handle.read().strip() or "another run"
-        sys.exit(f"{build_dir} is held by {holder}, so give this run another --build")
-    handle.seek(0)
-    handle.truncate()
-    handle.write(f"coverage process {os.getpid()}\n")
-    handle.flush()
-    return handle
-
-
 # MAIN
 def main():
     parser = argparse.ArgumentParser(
@@ -460,7 +443,7 @@ def main():
     arguments = parser.parse_args()
     build_dir = os.path.abspath(arguments.build)
     os.makedirs(build_dir, exist_ok=True)
-    folder_lock = hold_build_folder(build_dir)  # held until the run ends
+    folder_lock = hold_build_folder(build_dir, "coverage")  # held until the run ends
     started = time.time()
     rules = read_exclusions()
     out = []
