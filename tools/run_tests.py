@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Run the lines of dv/*/tests.list and dv/*/tests_long.list on the simulator and summarize."""
 import argparse
-import fcntl
 import glob
 import json
 import os
@@ -13,6 +12,8 @@ import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(ROOT, "dv", "scripts"))
+from build_folder import hold_build_folder  # noqa: E402
 PASS_MARK = "BNL_TEST_PASS"
 # The runner gives each test its own output folder, so a list line may not name one
 OUTPUT_PLUSARGS = ("+bnl_out_dir=", "+pcap_dir=")
@@ -361,24 +362,6 @@ def build_key(test):
     return tuple(sources_of(test) + build_words(test))
 
 
-def hold_build_folder(build_dir):
-    """Takes the build folder for this run alone. Two runs in one folder would
-    write the same logs and pcaps, and a pcap that two simulations write at once
-    gets runs of zero bytes where one of them truncated it under the other."""
-    handle = open(os.path.join(build_dir, "runner.lock"), "a+")
-    try:
-        fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
-    except BlockingIOError:
-        handle.seek(0)
-        holder = handle.read().strip() or "another run"
-        sys.exit(f"{build_dir} is held by {holder}, so give this run another --build")
-    handle.seek(0)
-    handle.truncate()
-    handle.write(f"runner process {os.getpid()}\n")
-    handle.flush()
-    return handle
-
-
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
@@ -415,7 +398,7 @@ def main():
 
     arguments.build = os.path.abspath(arguments.build)
     os.makedirs(arguments.build, exist_ok=True)
-    folder_lock = hold_build_folder(arguments.build)  # held until the run ends
+    folder_lock = hold_build_folder(arguments.build, "runner")  # held until the run ends
     units = [unit for unit in arguments.list.split(",") if unit]
     scope = "regress" if arguments.regress else "long" if arguments.long else (
         "all" if arguments.all else "selection")
