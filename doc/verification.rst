@@ -758,7 +758,8 @@ The project's CI budget is 60 minutes for ``.ci/run`` on two cores, and the
 requirements aim at half an hour. The test runner builds each model alone
 first and then runs the tests longest first by ``dv/test_seconds.json``. We
 ran ``.ci/run`` on a clean clone of this tree (commit 3540423, after which
-only documents and the scripts of ``make eq`` changed) with an empty ``HOME``,
+only documents, the scripts of ``make eq`` and the place of the runners'
+build-folder lock changed) with an empty ``HOME``,
 on two cores of an eight-core machine (``taskset -c 0,1``) with nothing else
 running. It passed in 2,700 s (45.0 minutes) and 5,289 CPU seconds.
 
