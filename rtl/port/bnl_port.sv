@@ -230,6 +230,19 @@ module bnl_port
       .stat_ready(stat_push_ready)
   );
 
+  // LINK STATUS
+  // The MAC forms link up from both bits of its fault state, and a step from local to
+  // remote fault can glitch it. It is registered here so the synchronizer samples a flop.
+  logic link_up_launch;
+
+  always_ff @(posedge port_clk) begin
+    if (port_rst) begin
+      link_up_launch <= 1'b0;
+    end else begin
+      link_up_launch <= port_link_up;
+    end
+  end
+
   // CORE-SIDE STATUS
   // The three crossings finish their reset handshakes in different cycles. The core sees
   // the port through one ready flag, so both data interfaces are gated by it.
@@ -239,7 +252,7 @@ module bnl_port
   ) u_link_sync (
       .clk(clk_core),
       .rst(rst_core),
-      .d  (port_link_up),
+      .d  (link_up_launch),
       .q  (ctl.link_up)
   );
 
