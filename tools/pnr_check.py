@@ -2,7 +2,8 @@
 """Check one place-and-route run from its reports and print its figures.
 
 Fails on a missing report or section, a line it cannot parse, a negative
-slack, an unrouted net or a router DRC violation.
+slack, an unrouted net or a router DRC violation. A unit with a port clock
+also fails on a crossing path that misses half a core period.
 """
 import os
 import re
@@ -12,6 +13,13 @@ SLACK = re.compile(r"slack (\w+) (setup|hold) worst (-?[\d.]+) ps total (-?[\d.]
 ROUTE_VIOLATIONS = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
 NETS = re.compile(r"nets signal (\d+) unrouted (\d+)$")
 CELLS = re.compile(r"cells logic (\d+) macros (\d+)$")
+CLOCK = re.compile(r"clock (\w+) period ([\d.]+) ps$")
+CROSSING_START = re.compile(r"crossing ")
+CROSSING = re.compile(
+    r"crossing (\w+) (\w+)->(\w+) endpoints (\d+) worst_arrival (-?[\d.]+) ps "
+    r"worst_slack (-?[\d.]+) ps limit ([\d.]+) ps$")
+PORT_CLOCK = re.compile(r"^\s*input\s+port_clk\s*;", re.MULTILINE)
+DIRECTIONS = (("clk_core", "port_clk"), ("port_clk", "clk_core"))
 DRC_START = re.compile(r"violation type:")
 DRC_DETAIL = re.compile(r"\s+(srcs:|bbox|comment:|type:|layer:)")
 CORNERS = ("WC", "BC")
@@ -27,6 +35,44 @@ def read(path, errors):
         return None
     with open(path, errors="replace") as handle:
         return handle.read().splitlines()
+
+
+def check_crossings(work, name, periods, crossings, figures, errors):
+    """Every crossing path of a port unit must meet half a core period."""
+    netlist = os.path.join(work, f"{name}.v")
+    if not os.path.isfile(netlist):
+        fail(errors, f"missing netlist {netlist}")
+        return
+    with open(netlist, errors="replace") as handle:
+        port_clock = PORT_CLOCK.search(handle.read()) is not None
+    if not port_clock:
+        if crossings:
+            fail(errors, "crossing lines in a unit without port_clk")
+        return
+
+    # The limit is the rule's, so a report that carries another one fails.
+    if "clk_core" not in periods:
+        fail(errors, "no clk_core period line in bnl_signoff.txt")
+        return
+    expected = periods["clk_core"] / 2
+    figures["crossing_limit"] = f"{expected:.1f}"
+    for corner in CORNERS:
+        for start, end in DIRECTIONS:
+            key = (corner, start, end)
+            label = f"{corner} {start}->{end}"
+            if key not in crossings:
+                fail(errors, f"no crossing line for {label}")
+                continue
+            endpoints, arrival, slack, limit = crossings[key]
+            figures[f"{corner}_{start}_to_{end}"] = f"{endpoints}/{arrival:.1f}/{slack:.1f}"
+            if endpoints == 0:
+                fail(errors, f"no crossing paths found for {label}")
+            if abs(limit - expected) > 0.01:
+                fail(errors, f"crossing limit of {label} is {limit} ps, not half the core period ({expected} ps)")
+            if slack < 0:
+                fail(errors, f"negative crossing slack for {label}: {slack} ps")
+            if arrival > expected:
+                fail(errors, f"crossing arrival for {label} is {arrival} ps, above {expected} ps")
 
 
 def main():
@@ -48,6 +94,8 @@ def main():
     # Slack, routing and cells
     signoff = read(os.path.join(reports, "bnl_signoff.txt"), errors)
     slacks = {}
+    periods = {}
+    crossings = {}
     if signoff is not None:
         for line in signoff:
             line = line.strip()
@@ -57,6 +105,21 @@ def main():
             if match:
                 corner, check, worst, total = match.groups()
                 slacks[(corner, check)] = (float(worst), float(total))
+                continue
+            match = CLOCK.match(line)
+            if match:
+                periods[match.group(1)] = float(match.group(2))
+                continue
+            if CROSSING_START.match(line):
+                match = CROSSING.match(line)
+                if not match:
+                    fail(errors, f"cannot parse crossing line in bnl_signoff.txt: {line}")
+                    continue
+                corner, start, end, endpoints, arrival, slack, limit = match.groups()
+                if (corner, start, end) in crossings:
+                    fail(errors, f"second crossing line for {corner} {start}->{end}")
+                crossings[(corner, start, end)] = (
+                    int(endpoints), float(arrival), float(slack), float(limit))
                 continue
             match = NETS.match(line)
             if match:
@@ -78,6 +141,7 @@ def main():
                 figures[f"{corner}_{check}"] = f"{worst:.1f}/{total:.1f}"
                 if worst < 0 or total < 0:
                     fail(errors, f"negative {check} slack at {corner}: worst {worst} total {total}")
+        check_crossings(work, name, periods, crossings, figures, errors)
         for key in ("nets", "cells"):
             if key not in figures:
                 fail(errors, f"no {key} line in bnl_signoff.txt")
