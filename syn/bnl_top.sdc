@@ -8,16 +8,18 @@ create_clock -name lan_a_clk -period $port_period [get_ports lan_a_clk]
 create_clock -name lan_b_clk -period $port_period [get_ports lan_b_clk]
 create_clock -name interlink_clk -period $port_period [get_ports interlink_clk]
 
-# The four domains meet only through the synchronizer wrappers and the Gray-coded
-# FIFOs. Each crossing path is held to one period of the receiving clock, so a
-# Gray pointer or handshake bit settles before it is sampled twice, and hold is
-# not checked across domains.
+# Crossings
+# The four domains meet only through the synchronizer wrappers and the
+# Gray-coded FIFOs, and hold is not checked across domains. A Gray pointer can
+# step on consecutive core edges, so the bits of one step must all arrive within
+# one core period of each other. Every crossing path is held to half a core
+# period, which leaves the other half for the skew of the sending clock tree.
+set crossing_limit [expr {$core_period / 2.0}]
 set clocks {clk_core lan_a_clk lan_b_clk interlink_clk}
 foreach from $clocks {
   foreach to $clocks {
     if {$from == $to} continue
-    set limit [expr {$to == "clk_core" ? $core_period : $port_period}]
-    set_max_delay -ignore_clock_latency -from [get_clocks $from] -to [get_clocks $to] $limit
+    set_max_delay -ignore_clock_latency -from [get_clocks $from] -to [get_clocks $to] $crossing_limit
     set_false_path -hold -from [get_clocks $from] -to [get_clocks $to]
   }
 }

@@ -11,9 +11,11 @@ if {[llength $port_clock_port]} {
   create_clock -name port_clk -period $port_period $port_clock_port
 
   # The two domains meet only through the synchronizer wrappers and the
-  # Gray-coded FIFOs, as in bnl_top.sdc.
-  set_max_delay -ignore_clock_latency -from [get_clocks clk_core] -to [get_clocks port_clk] $port_period
-  set_max_delay -ignore_clock_latency -from [get_clocks port_clk] -to [get_clocks clk_core] $core_period
+  # Gray-coded FIFOs, and every crossing path is held to half a core period, as
+  # in bnl_top.sdc. Hold is not checked across them.
+  set crossing_limit [expr {$core_period / 2.0}]
+  set_max_delay -ignore_clock_latency -from [get_clocks clk_core] -to [get_clocks port_clk] $crossing_limit
+  set_max_delay -ignore_clock_latency -from [get_clocks port_clk] -to [get_clocks clk_core] $crossing_limit
   set_false_path -hold -from [get_clocks clk_core] -to [get_clocks port_clk]
   set_false_path -hold -from [get_clocks port_clk] -to [get_clocks clk_core]
 }

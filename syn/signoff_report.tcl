@@ -12,6 +12,55 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# CLOCKS
+foreach clock [all_clocks] {
+  puts $report [format "clock %s period %.2f ps" [get_name $clock] [get_property $clock period]]
+}
+
+# CROSSINGS
+# Only the port units have port_clk. Each endpoint gives its two worst paths, so
+# that the worst arrival is not lost where the other edge of the data has the
+# smaller setup time. The limit is written as none unless one max delay covers
+# every path.
+if {[llength [get_clocks -quiet port_clk]]} {
+  foreach corner $::env(CORNERS) {
+    foreach {from to} {clk_core port_clk port_clk clk_core} {
+      set ends [find_timing_paths -from [get_clocks $from] -to [get_clocks $to] -path_delay max \
+        -scenes $corner -group_path_count 1000000 -endpoint_path_count 2]
+      set endpoints [dict create]
+      set limits [dict create]
+      set arrival none
+      set slack none
+      foreach end $ends {
+        dict set endpoints [get_full_name [$end pin]] 1
+        if {[$end is_path_delay]} {
+          dict set limits [format %.2f [expr {[$end target_clk_time] * 1e12}]] 1
+        } else {
+          dict set limits none 1
+        }
+        set end_arrival [expr {[$end data_arrival_time] * 1e12}]
+        set end_slack [expr {[$end slack] * 1e12}]
+        if {$arrival eq "none" || $end_arrival > $arrival} {
+          set arrival $end_arrival
+        }
+        if {$slack eq "none" || $end_slack < $slack} {
+          set slack $end_slack
+        }
+      }
+      set limit none
+      if {[dict size $limits] == 1} {
+        set limit [dict keys $limits]
+      }
+      if {$arrival ne "none"} {
+        set arrival [format %.2f $arrival]
+        set slack [format %.2f $slack]
+      }
+      puts $report [format "crossing %s %s->%s endpoints %d worst_arrival %s ps worst_slack %s ps limit %s ps" \
+        $corner $from $to [dict size $endpoints] $arrival $slack $limit]
+    }
+  }
+}
+
 # ROUTING
 set signal_nets 0
 set unrouted_nets 0
