@@ -1,0 +1,2 @@
++define+BNL_NUM_CLASSES=6
+-f dv/fwd/bnl_fwd_port_tb.f
