@@ -110,9 +110,12 @@ module bnl_fwd_sched
     choice_weight <= next_weight;
   end
 
+  // The pointer resets to the top class with nothing left, as if the last
+  // round had just ended there. A round then starts at the lowest ready class,
+  // so class 0 is not taken for having had its turn.
   always_ff @(posedge clk) begin
     if (rst) begin
-      rr_class <= '0;
+      rr_class <= class_t'(NumClasses - 1);
       rr_left  <= '0;
     end else if (take && !choice_strict) begin
       if (choice_stay) begin
