@@ -39,6 +39,15 @@ bind bnl_fwd_port bnl_fwd_queue_checker u_checker (
     .recover_now (recover_now)
 );
 
+bind bnl_fwd_sched bnl_fwd_sched_checker u_checker (
+    .clk           (clk),
+    .rst           (rst),
+    .weighted_ready(weighted_ready),
+    .take          (take),
+    .choice_strict (choice_strict),
+    .chosen        (chosen)
+);
+
 bind bnl_fwd_admit bnl_fwd_admit_checker u_checker (
     .clk       (clk),
     .rst       (rst),
