@@ -205,10 +205,9 @@ module bnl_fwd_port_tb;
   endtask
 
   // TESTS
-  // The weighted classes queue behind strict class 7 traffic after a core
-  // reset, three frames of class 1 before three of class 0.
+  // The weighted classes queue behind strict traffic of the top class after
+  // a core reset, three frames of class 1 before three of class 0.
   task automatic first_round();
-    int counts[NumClasses];
     int expected[$];
     int seen[$];
     int backlog;
@@ -255,7 +254,6 @@ module bnl_fwd_port_tb;
     boundary_changes = 0;
     for (int batch = 0; batch < batches; batch++) begin
       int counts[NumClasses];
-      int queued[NumClasses];
       int order[$];
       int frames;
       int cut;
@@ -320,8 +318,7 @@ module bnl_fwd_port_tb;
 
       // Some batches end in a core reset with frames still queued.
       cut = ($urandom_range(3) == 0 && frames > 1) ? $urandom_range(1, frames - 1) : frames;
-      queued = counts;
-      check_order($sformatf("batch %0d", batch), first, queued, cut);
+      check_order($sformatf("batch %0d", batch), first, counts, cut);
       if (cut != frames) begin
         core_reset();
         resets++;
