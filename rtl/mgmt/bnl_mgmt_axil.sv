@@ -54,10 +54,16 @@ module bnl_mgmt_axil
   logic w_held;
   logic wr_wait;  // request taken by the core side, response not yet
   logic wr_poison;  // part of this write was taken before a core reset
+  logic b_valid;  // write response waiting for bready
 
-  assign s_axil_awready = open && !aw_held && !wr_wait && !s_axil_bvalid;
-  assign s_axil_wready = open && !w_held && !wr_wait && !s_axil_bvalid;
-  assign wr_valid = !rst && aw_held && w_held && !wr_poison && !wr_wait && !s_axil_bvalid;
+  assign s_axil_awready = open && !aw_held && !wr_wait && !b_valid;
+  assign s_axil_wready = open && !w_held && !wr_wait && !b_valid;
+  assign wr_valid = !rst && aw_held && w_held && !wr_poison && !wr_wait && !b_valid;
+
+  // The response registers clear only at the edge that samples rst_bus, so
+  // both valids are held off while rst_bus is asserted. A response shown then
+  // would answer a request made before the reset.
+  assign s_axil_bvalid = b_valid && !rst_bus;
 
   always_ff @(posedge clk) begin
     if (rst_bus) begin
@@ -65,7 +71,7 @@ module bnl_mgmt_axil
       w_held <= 1'b0;
       wr_wait <= 1'b0;
       wr_poison <= 1'b0;
-      s_axil_bvalid <= 1'b0;
+      b_valid <= 1'b0;
       s_axil_bresp <= RespOkay;
     end else begin
       if (s_axil_awvalid && s_axil_awready) begin
@@ -77,27 +83,27 @@ module bnl_mgmt_axil
         wr_data <= s_axil_wdata;
         wr_strb <= s_axil_wstrb;
       end
-      if (s_axil_bvalid && s_axil_bready) s_axil_bvalid <= 1'b0;
+      if (b_valid && s_axil_bready) b_valid <= 1'b0;
 
       if (rst && (aw_held || w_held)) wr_poison <= 1'b1;
 
       if (rst && wr_wait) begin
         wr_wait <= 1'b0;
-        s_axil_bvalid <= 1'b1;
+        b_valid <= 1'b1;
         s_axil_bresp <= RespSlverr;
       end else if (wr_wait && wr_resp_valid) begin
         wr_wait <= 1'b0;
-        s_axil_bvalid <= 1'b1;
+        b_valid <= 1'b1;
         s_axil_bresp <= wr_resp_error ? RespSlverr : RespOkay;
       end else if (wr_valid && wr_ready) begin
         aw_held <= 1'b0;
         w_held  <= 1'b0;
         wr_wait <= 1'b1;
-      end else if (!rst && aw_held && w_held && wr_poison && !s_axil_bvalid) begin
+      end else if (!rst && aw_held && w_held && wr_poison && !b_valid) begin
         aw_held <= 1'b0;
         w_held <= 1'b0;
         wr_poison <= 1'b0;
-        s_axil_bvalid <= 1'b1;
+        b_valid <= 1'b1;
         s_axil_bresp <= RespSlverr;
       end
     end
@@ -107,16 +113,18 @@ module bnl_mgmt_axil
   logic ar_held;
   logic rd_wait;
   logic rd_poison;
+  logic r_valid;  // read response waiting for rready
 
-  assign s_axil_arready = open && !ar_held && !rd_wait && !s_axil_rvalid;
-  assign rd_valid = !rst && ar_held && !rd_poison && !rd_wait && !s_axil_rvalid;
+  assign s_axil_arready = open && !ar_held && !rd_wait && !r_valid;
+  assign rd_valid = !rst && ar_held && !rd_poison && !rd_wait && !r_valid;
+  assign s_axil_rvalid = r_valid && !rst_bus;
 
   always_ff @(posedge clk) begin
     if (rst_bus) begin
       ar_held <= 1'b0;
       rd_wait <= 1'b0;
       rd_poison <= 1'b0;
-      s_axil_rvalid <= 1'b0;
+      r_valid <= 1'b0;
       s_axil_rresp <= RespOkay;
       s_axil_rdata <= '0;
     end else begin
@@ -124,27 +132,27 @@ module bnl_mgmt_axil
         ar_held <= 1'b1;
         rd_addr <= s_axil_araddr;
       end
-      if (s_axil_rvalid && s_axil_rready) s_axil_rvalid <= 1'b0;
+      if (r_valid && s_axil_rready) r_valid <= 1'b0;
 
       if (rst && ar_held) rd_poison <= 1'b1;
 
       if (rst && rd_wait) begin
         rd_wait <= 1'b0;
-        s_axil_rvalid <= 1'b1;
+        r_valid <= 1'b1;
         s_axil_rresp <= RespSlverr;
         s_axil_rdata <= '0;
       end else if (rd_wait && rd_resp_valid) begin
         rd_wait <= 1'b0;
-        s_axil_rvalid <= 1'b1;
+        r_valid <= 1'b1;
         s_axil_rresp <= rd_resp_error ? RespSlverr : RespOkay;
         s_axil_rdata <= rd_resp_error ? '0 : rd_resp_data;
       end else if (rd_valid && rd_ready) begin
         ar_held <= 1'b0;
         rd_wait <= 1'b1;
-      end else if (!rst && ar_held && rd_poison && !s_axil_rvalid) begin
+      end else if (!rst && ar_held && rd_poison && !r_valid) begin
         ar_held <= 1'b0;
         rd_poison <= 1'b0;
-        s_axil_rvalid <= 1'b1;
+        r_valid <= 1'b1;
         s_axil_rresp <= RespSlverr;
         s_axil_rdata <= '0;
       end

@@ -37,6 +37,7 @@ module bnl_mgmt_host_out
   // BUS SIDE
   logic skid_room;
   logic skid_push;
+  logic skid_valid;
   beat_t skid_data;
   beat_t skid_head;
   logic core_push;
@@ -89,14 +90,18 @@ module bnl_mgmt_host_out
       .push_data(skid_data),
       .has_room (skid_room),
       .pop      (m_axis_tvalid && m_axis_tready),
-      .not_empty(m_axis_tvalid),
+      .not_empty(skid_valid),
       .head     (skid_head)
   );
 
-  assign m_axis_tdata = skid_head.data;
-  assign m_axis_tkeep = skid_head.keep;
-  assign m_axis_tlast = skid_head.last;
-  assign m_axis_tuser = skid_head.user;
+  // The skid count clears only at the edge that samples rst_bus, so the valid
+  // is held off while rst_bus is asserted. The beats still in the skid belong
+  // to a packet that the reset has cut.
+  assign m_axis_tvalid = skid_valid && !rst_bus;
+  assign m_axis_tdata  = skid_head.data;
+  assign m_axis_tkeep  = skid_head.keep;
+  assign m_axis_tlast  = skid_head.last;
+  assign m_axis_tuser  = skid_head.user;
 
   // CORE SIDE
   logic frame_open;  // first word passed, last not yet
