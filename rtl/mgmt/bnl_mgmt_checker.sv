@@ -83,6 +83,13 @@ module bnl_mgmt_checker
   assert property (@(posedge clk) disable iff (!checks_on || !bus_checks_on) (rst || rst_bus)
       |-> !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axis_tready);
 
+  // VALID LOW IN BUS RESET
+  // The bus side clears at the edge that samples rst_bus, so a valid held
+  // over from before the reset must still be gated off in that cycle.
+  valid_low_in_bus_reset :
+  assert property (@(posedge clk) disable iff (!bus_checks_on)
+      rst_bus |-> !m_axis_tvalid && !s_axil_bvalid && !s_axil_rvalid);
+
   // AXI4-LITE RESPONSES
   b_held :
   assert property (@(posedge clk) disable iff (rst_bus || !bus_checks_on)
