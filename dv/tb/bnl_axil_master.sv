@@ -32,6 +32,8 @@ module bnl_axil_master #(
 
   int max_delay = 3;  // random cycles before each handshake
   bit zero_delay = 0;  // start on the next edge, for accesses right after a reset
+  bit hold_responses = 0;  // bready and rready stay low until cleared or a reset
+  bit ready_idle = 0;  // bready and rready high while no access is in flight, reset or not
   bit write_busy = 0;
   bit read_busy = 0;
   longint protocol_errors = 0;
@@ -111,7 +113,12 @@ module bnl_axil_master #(
   // WRITE SERVER
   initial begin
     forever begin
-      wait (write_requested);
+      wait (write_requested || ready_idle);
+      if (!write_requested) begin
+        @(posedge clk);
+        bready <= ready_idle;
+        continue;
+      end
       while (rst) @(posedge clk);
       fork
         begin
@@ -132,6 +139,16 @@ module bnl_axil_master #(
           wvalid <= 1'b0;
         end
       join
+      if (hold_responses) begin
+        while (hold_responses && !rst) @(posedge clk);
+        if (rst) begin
+          // a reset ends the access with its response never taken
+          write_resp = 2'b11;
+          bready <= ready_idle;
+          write_requested = 0;
+          continue;
+        end
+      end
       repeat (write_delays[2]) @(posedge clk);
       bready <= 1'b1;
       do @(posedge clk); while (!bvalid && !rst);
@@ -144,7 +161,12 @@ module bnl_axil_master #(
   // READ SERVER
   initial begin
     forever begin
-      wait (read_requested);
+      wait (read_requested || ready_idle);
+      if (!read_requested) begin
+        @(posedge clk);
+        rready <= ready_idle;
+        continue;
+      end
       while (rst) @(posedge clk);
       repeat (read_delays[0]) @(posedge clk);
       araddr  <= read_address;
@@ -152,6 +174,15 @@ module bnl_axil_master #(
       do @(posedge clk); while (!arready && !rst);
       ar_time = $realtime;
       arvalid <= 1'b0;
+      if (hold_responses) begin
+        while (hold_responses && !rst) @(posedge clk);
+        if (rst) begin
+          read_resp = 2'b11;
+          rready <= ready_idle;
+          read_requested = 0;
+          continue;
+        end
+      end
       repeat (read_delays[1]) @(posedge clk);
       rready <= 1'b1;
       do @(posedge clk); while (!rvalid && !rst);

@@ -28,6 +28,8 @@ module bnl_axis_sink #(
   packet_t packets[$];
   packet_t current;
   int ready_percent = 70;
+  int beats_left = -1;  // beats to take before tready stays low, -1 for no limit
+  bit ready_in_reset = 0;  // tready high from the first edge of a reset
   longint protocol_errors = 0;
   logic held_valid = 1'b0;
   logic [63:0] held_data;
@@ -49,7 +51,7 @@ module bnl_axis_sink #(
       // the host's own bus logic forgets a partial packet
       in_packet  = 0;
       held_valid = 1'b0;
-      tready <= 1'b0;
+      tready <= ready_in_reset;
     end else begin
       // payload must hold while valid waits for ready
       if (held_valid && (tvalid !== 1'b1 || tdata !== held_data || tkeep !== held_keep ||
@@ -58,6 +60,7 @@ module bnl_axis_sink #(
         $error("host stream out changed a beat before it was taken");
       end
       if (tvalid === 1'b1 && tready) begin
+        if (beats_left > 0) beats_left--;
         if (!in_packet) begin
           current.data.delete();
           current.first_user = tuser;
@@ -80,7 +83,7 @@ module bnl_axis_sink #(
       held_keep  = tkeep;
       held_last  = tlast;
       held_user  = tuser;
-      tready <= $urandom_range(99, 0) < ready_percent;
+      tready <= $urandom_range(99, 0) < ready_percent && beats_left != 0;
     end
   end
 
