@@ -1507,6 +1507,7 @@ module bnl_tb;
   `include "bnl_tb_port2_join.svh"
   `include "bnl_tb_ring_load.svh"
   `include "bnl_tb_remote_sup.svh"
+  `include "bnl_tb_after_reset.svh"
 
   // TEST DISPATCH
   // A task is copied into the process that calls it, at every call, and the
@@ -1629,6 +1630,7 @@ module bnl_tb;
       end
       "top_reset_core_host": host_domain = "core";
       "top_reset_bus_host": host_domain = "bus";
+      "top_reset_bus_one_cycle": test_reset_bus_one_cycle();
       "top_pcap_cases": test_pcap_cases();
       "top_supervision": test_supervision();
       "top_admission_first_copy": test_admission_first_copy();
