@@ -1683,6 +1683,7 @@ module bnl_tb;
       "top_round_robin": test_round_robin();
       "top_table_done_irq": test_table_done_irq();
       "top_bus_reset_idle_host": test_bus_reset_idle_host();
+      "top_wrr_first_round": test_wrr_first_round();
       default: groups_passed++;
     endcase
     end_group();

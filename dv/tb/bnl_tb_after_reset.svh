@@ -199,3 +199,129 @@ task automatic test_reset_bus_one_cycle();
   bus_reset_case(2, 2, 1);
   bus_reset_case(3, 4, 1);
 endtask
+
+// FIRST WEIGHTED ROUND AFTER A RESET
+// LAN A serves classes 2 and up strictly, and classes 0 and 1 with
+// weights 2 and 1.
+task automatic wrr_configure();
+  reg_write(RegStrictBoundary, 32'(2) | 32'((NumClasses - 1) << 4) |
+            32'((NumClasses - 1) << 8) | 32'((NumClasses - 1) << 12));
+  reg_write(RegWeightBase, 32'h0101_0102);
+  commit();
+  port_cycles(20);
+endtask
+
+task automatic core_reset_again(int cycles);
+  pulse_reset("core", cycles);
+  model.core_reset();
+  wait_mib_ready();
+  wait_usable(4'hF);
+  wrr_configure();
+endtask
+
+// The index of a LAN A frame among the short frames, or -1.
+function automatic int short_index(byte_q_t framed, byte_q_t short_frames[6]);
+  for (int i = 0; i < 6; i++) begin
+    bit same;
+    same = framed.size() >= short_frames[i].size();
+    for (int b = 0; same && b < short_frames[i].size(); b++) begin
+      same = framed[b] == short_frames[i][b];
+    end
+    if (same) return i;
+  end
+  return -1;
+endfunction
+
+// Twenty class 7 frames back up LAN A, and six 60-byte frames queue
+// behind them, three of class 1 and then three of class 0.
+task automatic wrr_case(string what);
+  localparam realtime MinQueued = 3000.0;
+  byte_q_t short_frames[6];
+  int order[$];
+  int classes[6];
+  string seen;
+  string wanted;
+  longint start;
+  realtime queued;
+  realtime first_out;
+
+  step({"six short frames behind a class 7 backlog, ", what});
+  lan_a_order.delete();
+  record_lan_a = 1;
+  start = host_in.packets_sent;
+  for (int i = 0; i < 10; i++) begin
+    push_port(2, new_item(with_fcs(new_frame(san_mac(131), 1500 - FcsBytes, 1, 3'd7))));
+    push_host(new_frame(san_mac(132), 1500, 1, 3'd7), 4'b0001);
+  end
+  for (int i = 0; i < 6; i++) begin
+    classes[i] = i < 3 ? 1 : 0;
+    short_frames[i] = new_frame(san_mac(133), 60, 1, 3'(classes[i]));
+    push_host(short_frames[i], 4'b0001);
+  end
+
+  // the six are in once the host has sent its sixteen packets
+  while (host_in.packets_sent < start + 16) @(posedge clk_core);
+  queued = $realtime;
+  first_out = 0;
+  while (first_out == 0) begin
+    @(posedge lan_a_clk);
+    foreach (lan_a_order[i]) begin
+      if (short_index(lan_a_order[i], short_frames) >= 0) first_out = $realtime;
+    end
+  end
+  drain();
+  record_lan_a = 0;
+
+  foreach (lan_a_order[i]) begin
+    int index;
+    index = short_index(lan_a_order[i], short_frames);
+    if (index >= 0) order.push_back(index);
+  end
+  seen = "";
+  foreach (order[i]) seen = {seen, $sformatf(" %0d", classes[order[i]])};
+  wanted = " 0 0 1 0 1 1";
+  $display("BNL_INFO %s: six frames in %.0f ns before the first was seen on LAN A, classes%s",
+           what, first_out - queued, seen);
+  if (first_out - queued < MinQueued) begin
+    tb_fail($sformatf("%s: the six frames were in only %.0f ns before the first left", what,
+                      first_out - queued));
+  end
+  if (order.size() != 6) begin
+    tb_fail($sformatf("%s: %0d of the six frames left on LAN A", what, order.size()));
+  end else if (seen != wanted) begin
+    tb_fail($sformatf("%s: LAN A sent classes%s, expected%s", what, seen, wanted));
+  end else begin
+    // frames of one class keep their order
+    int expected_order[6];
+    expected_order = '{3, 4, 0, 5, 1, 2};
+    foreach (order[i]) begin
+      if (order[i] != expected_order[i]) begin
+        tb_fail($sformatf("%s: frames of one class left out of order", what));
+        break;
+      end
+    end
+  end
+endtask
+
+task automatic test_wrr_first_round();
+  // the core reset clears the counters that the model has followed
+  model.check_counters = 0;
+
+  step("core reset");
+  core_reset_again(20);
+  wrr_case("first round after a core reset");
+
+  // Classes 0 and 1 are served before the second reset, so the scheduler
+  // has left its reset state when the one-cycle reset comes.
+  step("classes 0 and 1 served");
+  for (int i = 0; i < 4; i++) begin
+    push_port(2, new_item(with_fcs(new_frame(san_mac(134), 1500 - FcsBytes, 1, 3'd7))));
+  end
+  push_host(new_frame(san_mac(135), 60, 1, 3'd0), 4'b0001);
+  push_host(new_frame(san_mac(135), 60, 1, 3'd1), 4'b0001);
+  push_host(new_frame(san_mac(135), 60, 1, 3'd1), 4'b0001);
+  drain();
+  step("one-cycle core reset");
+  core_reset_again(1);
+  wrr_case("first round after a one-cycle core reset");
+endtask
