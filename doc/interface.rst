@@ -1302,11 +1302,13 @@ T described below, is::
 The latency registers (default 0) cover PHYs outside the block.
 
 The correctionField added by the box is within 6.4 ns of this residence time,
-for every pair of ports, either start lane, and any load.
+for every pair of ports, either start lane, and any load. The bound holds
+while ``TIME_ADDEND`` is within 0.1 % of its default.
 
 T is a time in nanoseconds that advances by ``TIME_ADDEND`` / 2\ :sup:`24`
 ns every core cycle and is never stepped. The default addend is 0x01BD37A7,
-one 575 MHz period. Software time of day is T plus the time offset
+one 575 MHz period. The 65.536 µs and 16.777 ms ticks are counted in T, so
+they follow ``TIME_ADDEND``. Software time of day is T plus the time offset
 registers, so writing the offset cannot change a residence time. A write to
 ``TIME_SNAPSHOT`` captures the time of day into ``TIME_SNAP_LOW`` and
 ``TIME_SNAP_HIGH``.
