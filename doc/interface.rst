@@ -839,7 +839,9 @@ Each port has ``NumClasses`` queues. Classes at or above ``STRICT_BOUNDARY``
 of the port are served by strict priority, highest first. When none of them
 has a frame, the classes below the boundary are served by weighted round
 robin, in which class *c* sends up to ``WEIGHT`` frames per round. Each
-round visits the classes in ascending order, starting from class 0.
+round visits the classes in ascending order, starting from class 0. If the
+classes below the boundary run empty, a round in progress continues when
+those classes have frames again.
 
 Length and padding
 ~~~~~~~~~~~~~~~~~~
