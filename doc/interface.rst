@@ -1962,10 +1962,12 @@ here. Their exact scope, where the list leaves a choice, is as follows.
   host included, that are not dropped at ingress.
 - ``MIB_SUP_TX`` counts supervision frames built, one per frame, although
   each is sent on both LANs.
-- Each buffer, descriptor and next-pointer error counter counts each read
-  that finds the error. A buffer word with an uncorrectable error read by
-  two ports is counted twice. The table error counters follow the rule under
-  `Table entries`_.
+- Each buffer and next-pointer error counter counts each read that finds
+  the error. A buffer word with an uncorrectable error read by two ports is
+  counted twice. A corrected descriptor is written back, so each flipped
+  descriptor bit is counted once. An uncorrectable descriptor poisons its
+  handle and is counted once, however many reads find it. The table error
+  counters follow the rule under `Table entries`_.
 - The time a LAN is reported silent, ``IRQ_LAN_A_SILENT`` and
   ``MIB_LAN_A_SILENT`` are raised together, and likewise for LAN B.
 
