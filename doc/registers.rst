@@ -511,7 +511,8 @@ adapters. The other units count the rest.
        accepted from the host stream)
    * - 2, 3, 4
      - ``RX_UNICAST``, ``RX_MULTICAST``, ``RX_BROADCAST``
-     - good received frames by destination address
+     - good received frames by destination address (host: frames accepted
+       from the host stream, by destination address)
    * - 5
      - ``RX_FCS_ERRORS``
      - received frames with a bad FCS
