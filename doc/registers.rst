@@ -655,9 +655,10 @@ Host stream and register resets
 
 The AXI4-Lite slave and the handshake state of both stream adapters are reset
 by ``rst_bus``. The rest of the block is reset by the core reset. The two may
-be asserted alone or together. Both are registered inside the block, so every
-ready output is low in the cycle after each cycle in which either pin is
-sampled high, as described under Resets in ``doc/interface.rst``.
+be asserted alone or together. Both are registered inside the block. The
+cycles in which the logic behind each is in reset, and the ready and valid
+outputs that are then low, are given under Resets and Bus-interface reset in
+``doc/interface.rst``.
 
 A core reset alone has these effects:
 
@@ -670,7 +671,8 @@ A core reset alone has these effects:
 - A host output packet that is open is closed by one extra beat with
   ``tlast`` set, the error flag set, ``tkeep`` 0x01 and zero data. Beats
   already in the output stage are delivered first. The packet is counted in
-  ``HOST_OUT_ABORTED`` once the core is out of reset.
+  ``HOST_OUT_ABORTED`` once the core is out of reset. An output packet is
+  open once its first beat is in the output stage.
 
 A bus reset alone has these effects:
 
