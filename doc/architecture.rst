@@ -906,6 +906,44 @@ editor's shift stage, which passes a tagged frame unchanged. That is 109 core
 cycles and 14 port cycles, about 44 port cycles. ``top_hsr_latency``
 measures it, and this note gives no result for it yet.
 
+Two copies of one frame are ordered when their records enter the record
+queue, which the decision pipeline empties in order. The interface note
+leaves their order free while their last words reach the pins less than
+600 ns apart. We take the bound from the note's admission bound, which holds
+under any load. A copy is queried at admission at most 96 port cycles
+(614.4 ns) after its last word, and its record entered the queue at least 20
+core cycles (34.8 ns) before the query, one cycle to load the waiting token,
+one to issue and 18 to the query. The shortest path to the queue is as
+follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 25 20
+
+   * - Step
+     - Shortest
+     - ns
+   * - MAC receive, last word on the pins to the FIFO write pointer
+     - 3 port cycles
+     - 19.2
+   * - Pointer synchronization to the core side of the FIFO
+     - 2 core cycles
+     - 3.5
+   * - Grant, parser and gather line to the record push in the port's slot
+     - 4 core cycles
+     - 7.0
+   * - Total
+     -
+     - 29.7
+
+A record therefore enters the queue between 29.7 and 579.6 ns after its
+copy's last word, so copies whose last words are more than 549.9 ns apart
+enter in arrival order. A ring record's probe only adds to the time before
+its query. The figure rests on the admission bound, which
+``a_admission_latency`` asserts in every top-level test but no proof covers.
+The latest admission measured in ``make test`` is 26 port cycles (Admission
+bounds in ``doc/verification.rst``).
+
 Timing
 ~~~~~~
 

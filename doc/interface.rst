@@ -2123,7 +2123,8 @@ follows.
        consecutive slots or cycles
      - The later sees the earlier's insert, so exactly one copy is delivered.
        Which LAN's copy is delivered, and so which discard counter counts, is
-       free when the two arrive together.
+       free when the last words of the two copies reach the LAN pins less
+       than 600 ns apart. Copies further apart are decided in arrival order.
    * - A table lookup and a management write, invalidate or scrub on the same
        entry
      - They take effect in the order they enter the table pipeline, which is
@@ -2158,8 +2159,9 @@ follows.
    * - Two copies of one ring frame, from the two ring ports, in consecutive
        slots or cycles
      - The later sees the earlier's insert, so exactly one copy is delivered.
-       Which one, and so which discard counter counts, is free when the two
-       arrive together.
+       Which one, and so which discard counter counts, is free when their
+       last words reach the ring port pins less than 600 ns apart. Copies
+       further apart are decided in arrival order.
    * - A commit that changes ``BOX_MODE`` while frames are in the box
      - Ports 0 to 2 are disabled, so no XGMII frame arrives. A frame already
        in the box may be decided under the old or the new mode, and edited
