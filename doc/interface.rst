@@ -288,6 +288,12 @@ the host stay queued and are sent after the reset. The exact handshake
 behaviour is given in the section on host stream and register resets of
 `Registers`_.
 
+The valid outputs of the bus interfaces (``m_axis_tvalid``,
+``s_axil_bvalid`` and ``s_axil_rvalid``) are low in every cycle in which the
+logic behind them is in reset, so no beat or response from before a bus
+reset is offered after it. ``rst_bus`` also resets the host's stream master,
+which starts a new packet after it.
+
 Port reset (``lan_a_rst``, ``lan_b_rst``, ``interlink_rst``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -839,7 +845,9 @@ Each port has ``NumClasses`` queues. Classes at or above ``STRICT_BOUNDARY``
 of the port are served by strict priority, highest first. When none of them
 has a frame, the classes below the boundary are served by weighted round
 robin, in which class *c* sends up to ``WEIGHT`` frames per round. Each
-round visits the classes in ascending order, starting from class 0.
+round visits the classes in ascending order, starting from class 0. If the
+classes below the boundary run empty, a round in progress continues when
+those classes have frames again.
 
 Length and padding
 ~~~~~~~~~~~~~~~~~~
@@ -1302,11 +1310,13 @@ T described below, is::
 The latency registers (default 0) cover PHYs outside the block.
 
 The correctionField added by the box is within 6.4 ns of this residence time,
-for every pair of ports, either start lane, and any load.
+for every pair of ports, either start lane, and any load. The bound holds
+while ``TIME_ADDEND`` is within 0.1 % of its default.
 
 T is a time in nanoseconds that advances by ``TIME_ADDEND`` / 2\ :sup:`24`
 ns every core cycle and is never stepped. The default addend is 0x01BD37A7,
-one 575 MHz period. Software time of day is T plus the time offset
+one 575 MHz period. The 65.536 µs and 16.777 ms ticks are counted in T, so
+they follow ``TIME_ADDEND``. Software time of day is T plus the time offset
 registers, so writing the offset cannot change a residence time. A write to
 ``TIME_SNAPSHOT`` captures the time of day into ``TIME_SNAP_LOW`` and
 ``TIME_SNAP_HIGH``.
@@ -1958,10 +1968,12 @@ here. Their exact scope, where the list leaves a choice, is as follows.
   host included, that are not dropped at ingress.
 - ``MIB_SUP_TX`` counts supervision frames built, one per frame, although
   each is sent on both LANs.
-- Each buffer, descriptor and next-pointer error counter counts each read
-  that finds the error. A buffer word with an uncorrectable error read by
-  two ports is counted twice. The table error counters follow the rule under
-  `Table entries`_.
+- Each buffer and next-pointer error counter counts each read that finds
+  the error. A buffer word with an uncorrectable error read by two ports is
+  counted twice. A corrected descriptor is written back, so each flipped
+  descriptor bit is counted once. An uncorrectable descriptor poisons its
+  handle and is counted once, however many reads find it. The table error
+  counters follow the rule under `Table entries`_.
 - The time a LAN is reported silent, ``IRQ_LAN_A_SILENT`` and
   ``MIB_LAN_A_SILENT`` are raised together, and likewise for LAN B.
 
@@ -2111,7 +2123,8 @@ follows.
        consecutive slots or cycles
      - The later sees the earlier's insert, so exactly one copy is delivered.
        Which LAN's copy is delivered, and so which discard counter counts, is
-       free when the two arrive together.
+       free when the last words of the two copies reach the LAN pins less
+       than 600 ns apart. Copies further apart are decided in arrival order.
    * - A table lookup and a management write, invalidate or scrub on the same
        entry
      - They take effect in the order they enter the table pipeline, which is
@@ -2146,8 +2159,9 @@ follows.
    * - Two copies of one ring frame, from the two ring ports, in consecutive
        slots or cycles
      - The later sees the earlier's insert, so exactly one copy is delivered.
-       Which one, and so which discard counter counts, is free when the two
-       arrive together.
+       Which one, and so which discard counter counts, is free when their
+       last words reach the ring port pins less than 600 ns apart. Copies
+       further apart are decided in arrival order.
    * - A commit that changes ``BOX_MODE`` while frames are in the box
      - Ports 0 to 2 are disabled, so no XGMII frame arrives. A frame already
        in the box may be decided under the old or the new mode, and edited
