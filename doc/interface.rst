@@ -289,10 +289,12 @@ behaviour is given in the section on host stream and register resets of
 `Registers`_.
 
 The valid outputs of the bus interfaces (``m_axis_tvalid``,
-``s_axil_bvalid`` and ``s_axil_rvalid``) are low in every cycle in which the
-logic behind them is in reset, so no beat or response from before a bus
-reset is offered after it. ``rst_bus`` also resets the host's stream master,
-which starts a new packet after it.
+``s_axil_bvalid`` and ``s_axil_rvalid``) are low in the cycle after each
+cycle in which ``rst_bus`` is sampled high, when the logic behind them is in
+reset, so no beat or response from before a bus reset is offered after it. A
+core reset alone does not lower them, and a beat in the output stage or a
+response already waiting stays on the bus until it is taken. ``rst_bus``
+also resets the host's stream master, which starts a new packet after it.
 
 Port reset (``lan_a_rst``, ``lan_b_rst``, ``interlink_rst``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
