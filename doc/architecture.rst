@@ -85,9 +85,11 @@ join the domains, and each sits behind a ``bnl_`` wrapper in ``rtl/cdc``.
      - 12 bits
      - Request and acknowledge handshake, repeated after any reset of either
        side and after every commit.
-   * - Link up and port ready, per port
-     - 1 bit each
-     - ``bnl_sync2`` into the core.
+   * - Link up, per port
+     - 1 bit
+     - Registered in the port domain, then ``bnl_sync2`` into the core, so
+       a change is seen one port cycle plus two to three core cycles after
+       the MAC's fault state changes.
 
 Each FIFO carries a reset handshake. A side that enters reset holds its
 request until the far side has acknowledged and cleared its pointers, and
@@ -103,6 +105,20 @@ once it has seen it low since its reset began, or after a hold of 18 core or
 5 port cycles. Each side also keeps its published pointer through its own
 reset and clears it only once the far side is seen to ignore it, so the
 reader never compares against a pointer that jumped.
+
+Every synchronizer samples a register of the sending domain with no logic
+between them, because a gate of two changing inputs can pulse and the pulse
+can be taken as a valid level. The MAC forms link up from the two bits of its
+fault state, so it is registered in the port before it crosses. The only gate
+before a first synchronizer flop in the netlist is its own synchronous reset,
+which is quiet near the receiving edge.
+
+Every crossing path is held to half a core period in the constraints. The
+egress write pointer and the ingress read pointer can step on consecutive
+core edges, so the bits of one step must reach the far side within one core
+period of each other, or a sample can mix two steps into a count that was
+never written. Half a period leaves the other half for the skew of the
+sending clock tree.
 
 ``port_ready`` in the core is the AND of the core-side states of the port's
 three crossings. It gates the port's ingress ``valid`` and egress ``ready``,

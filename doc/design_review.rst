@@ -792,6 +792,62 @@ tests were written from the interface note.
      - ``tables_decide_reset_queued``, ``sup_reset_offers``,
        ``mgmt_reset_host_offer``, ``mgmt_reset_table_offer`` (each failed
        before the fix), ``top_seq_core_reset``
+   * - DR-56
+     - A one-cycle ``rst_bus`` arrives while the host holds ``m_axis_tready``
+       low on the third beat of a frame and a read and a write response wait.
+       The block registers the reset, so its bus logic is in reset in the
+       next cycle, but the three valids still show the old beat and
+       responses in that cycle. The host, already out of reset, takes them.
+       Its next packet is 8 bytes of the cut frame joined to the next frame
+       with the error flag clear, and it gets responses to requests made
+       before the reset.
+     - high
+     - ``m_axis_tvalid``, ``s_axil_bvalid`` and ``s_axil_rvalid`` are gated
+       by the registered bus reset, as the ready outputs already were. A
+       bound assertion holds every bus valid low in that cycle.
+     - ``top_reset_bus_one_cycle`` (resets of 1, 2 and 4 cycles),
+       ``mgmt_bus_reset_stale``, ``mgmt_bus_reset_stale_long`` (each failed
+       before the fix), ``mgmt_core_reset_waiting``
+   * - DR-57
+     - After a core reset, with weights 2 and 1 for classes 0 and 1 below
+       the strict boundary, LAN A sends six queued short frames as classes
+       1 0 0 1 0 1. The round-robin pointer reset to class 0 with no turn
+       left, which the choice read as class 0 having had its turn.
+     - low
+     - The pointer resets to the top class, so the first round starts at
+       the lowest ready class below the boundary. A bound assertion checks
+       the first weighted pick after every reset.
+     - ``top_wrr_first_round``, ``fwd_first_round``, ``fwd_reset_sweep`` and
+       ``fwd_reset_sweep_classes2`` to ``_classes7`` (each failed before the
+       fix)
+   * - DR-58
+     - A partner sends local-fault and then remote-fault sequences. The MAC's
+       fault state steps from 01 to 10 in one port cycle, and link up, formed
+       by a compare of both bits, can pulse. It went straight into the core's
+       synchronizer, which can take one cycle of link up on a LAN that never
+       came up, raising two link interrupts and admitting a frame that is
+       then flushed.
+     - medium
+     - Link up is registered in the port domain before it crosses. Every
+       other synchronizer input was traced in the RTL and in a synthesized
+       port netlist to a flop of the sending domain.
+     - Simulation cannot show the pulse. The routed LAN port netlist of
+       ``make pnr`` was read at the link synchronizer (its first flop takes
+       the port register and its own reset through one NOR2), ``make eq`` of
+       both port layouts, the ``mac`` unit tests, ``top_egress_link_drop``,
+       ``top_egress_remote_fault``, ``top_lan_b_fail_live``
+   * - DR-59
+     - The egress write pointer steps on four consecutive core edges. Each
+       crossing path was held to one period of the receiving clock, 6.4 ns
+       into a port clock, so bit 0 can arrive 5 ns after bits 1 and 2. A
+       port edge then samples a mix of two steps that reads as a count never
+       written, and the MAC sends a stale word under a good FCS.
+     - high
+     - Every crossing path is held to half a core period, so the bits of one
+       step arrive within one core period of each other with the sending
+       clock's skew included.
+     - ``make pnr`` of both port units, whose sign-off reports the crossing
+       paths of each corner and direction against the limit
 
 HSR modes
 ---------
