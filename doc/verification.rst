@@ -171,6 +171,9 @@ Ingress      ``ingress_bound_random`` (DR-45) the bound harness, 200,000 cycles 
              ``ingress_parse_short_limit`` (H, HR-3) ``MAX_LEN[2]`` at 1,000 bytes.
 Forwarding   ``fwd_admit_modes`` (H, HR-1, HR-4) 4,000 destination masks per mode. ``fwd_admit_rules`` (H) with the proof's checker.
              ``decide_drop_rules``, ``decide_drop_rules_prp_a`` (H) ``tables_decide_hsr_random`` with the drop proof's checker.
+             ``fwd_first_round`` (DR-57) one port's queues, the first weighted round after a core reset. ``fwd_reset_sweep`` and
+             ``fwd_reset_sweep_classes2`` to ``_classes7`` (DR-57, P) class order against the scheduling rule for every strict
+             boundary and class count, random weights, resets before and inside batches, boundary changes and idle gaps.
 Editor       Each runs per box mode, ``MODE`` being ``prp``, ``hsr_san``, ``hsr_prp_a`` or ``hsr_prp_b`` (H). ``editor_MODE_sweep``
              every stored length from 60 bytes with 0 to 2 VLAN tags, byte for byte. ``editor_MODE_random`` idle cycles, 70% ready,
              5% errors, 20% PTP. ``editor_MODE_ptp`` (R6) the correctionField moved with the tag, residence added.
@@ -194,7 +197,10 @@ Supervision  ``sup_modes`` (R5, H) frames of every mode against the mode and pro
 Management   ``mgmt_reset_host_offer`` (Reset) a one-cycle core reset while a host word waits, the cut frame kept from the core.
              ``mgmt_reset_table_offer`` (Reset) the same with a table read waiting (``table_req_held``). ``mgmt_reset_offers_long``
              (Reset) both with a three-cycle reset. ``mgmt_commit_rule`` (H, HR-5) commits refused with ports enabled or net
-             identifier 0, the mode across resets.
+             identifier 0, the mode across resets. ``mgmt_bus_reset_stale``, ``mgmt_bus_reset_stale_long`` (Reset, DR-56) one
+             and three-cycle bus resets with a host beat and two register responses waiting: every valid low in the reset, the
+             next packet the next frame alone, no response to a request made before it. ``mgmt_core_reset_waiting`` (Reset) the
+             same waiting state across a one-cycle core reset, each response and beat taken once, the open packet closed.
 ===========  ========================================================================================================================
 
 Top-level tests
@@ -245,6 +251,10 @@ Resets       A reset alone in mid-traffic, a write in the first cycle after (Res
              (``top_reset_core_host``, DR-8, ``top_reset_bus_host``, DR-17). ``top_bus_reset_counter_read`` (Reset) a counter read
              cut by a bus reset. ``top_bus_reset_idle_host`` (Reset) a bus reset before any host frame. ``top_seq_core_reset`` (I2,
              DR-44) six core resets, no number repeated. ``top_seq_refused_gap`` (I2) refused frames take a number.
+             ``top_reset_bus_one_cycle`` (Reset, DR-56) bus resets of 1, 2 and 4 cycles with the host output held on a frame's
+             third beat and a read and a write waiting, three cases also with a host frame open on ``s_axis``: the next two host
+             packets are the next two frames whole, no earlier response arrives, ``HOST_OUT_ABORTED`` and ``HOST_IN_DROPPED``
+             count each cut.
              ``top_random_start_lan_to_interlink``, ``top_random_start_interlink_to_lans`` (Start) from a random state.
 Errors       ``top_ecc_buffer_single`` (R4) a corrected word and ``BUF_ERROR_ADDR``. ``top_ecc_buffer_double`` (R4, C4) a double-bit
              error in a frame for both LANs. ``top_ecc_descriptor`` (DR-6, DR-15) an uncorrectable descriptor, cells reclaimed.
@@ -272,6 +282,8 @@ Registers    ``top_commit_pending`` (R1) ``STATUS.commit_pending``. ``top_commit
              same or another counter, the wrap to 0. ``top_regs_host_latency`` (R1) 0x08C and 0x09C answer SLVERR.
              ``top_regs_no_buffer`` (R4) a full buffer, one ``NO_BUFFER`` count per refused frame on each port.
              ``top_regs_classes`` (R1) class fields at 7 and each interlink threshold at 0 alone, every refusal in the mapped class.
+             ``top_wrr_first_round`` (R3, DR-57) weights 2 and 1 for classes 0 and 1 below ``STRICT_BOUNDARY`` 2 on LAN A, six
+             short frames behind a class 7 backlog leave as classes 0 0 1 0 1 1 after a core reset and after a one-cycle core reset.
 HSR          ``top_hsr_san`` (H) ``dv/tests/cases/hsr_ring_a.pcap`` and HSR-SAN traffic, checked by ``check_hsr_pcap.py``.
              ``top_hsr_mode_change`` (H) refused commits, PRP to HSR-SAN to HSR-PRP-A to PRP. ``top_hsr_mode_in_flight`` (H) a commit
              held while a stalled host keeps PRP frames (``STATUS.commit_waiting``). ``top_hsr_port_load``,
@@ -321,8 +333,9 @@ knows the count and within a range where the interface note leaves it free.
 poisoned frame and none for a stomped one (``top_ecc_descriptor``,
 ``top_ecc_buffer_double``). ``BUF_UNCORRECTABLE`` and each table's
 uncorrectable counter count exactly one per error (``top_ecc_buffer_double``,
-``top_ecc_table``), ``DESC_`` and ``NEXT_UNCORRECTABLE`` at least one, since
-the note counts each read. ``AUDIT_RECLAIMED`` lies between 1 and the
+``top_ecc_table``), as does ``DESC_UNCORRECTABLE`` for its one poisoned
+handle (``top_ecc_descriptor``). ``NEXT_UNCORRECTABLE`` counts at least one,
+since the note counts each read. ``AUDIT_RECLAIMED`` lies between 1 and the
 victim's cells in ``top_ecc_descriptor`` and stays 0 in
 ``top_ecc_descriptor_single`` and ``top_audit_traffic``. ``DROP_EVICTIONS``
 equals the second copies delivered wherever the second-copy check runs, and
@@ -820,9 +833,6 @@ without failing. Items marked (release) block the release.
   counter RAM and the running total of the bound counter checker, because no
   counter passes 2^32 in simulated time. The netlist runs leave it out, and
   the latch is not checked across a bus reset.
-- ``top_ecc_descriptor_single`` expects ``DESC_CORRECTED`` to rise by exactly
-  one, which rests on the descriptor write-back of the architecture note,
-  where the interface note counts each read that finds the error.
 - Cell conservation is unbounded only on 4 cells, the hashed-table proof
   leaves out ECC errors and indexed writes of a key held elsewhere, and no job
   proves the release of a handle or loss in the crossing FIFOs.

@@ -353,7 +353,10 @@ task automatic test_ecc_descriptor();
   step("error outcome");
   read_box(MIB_DESC_UNCORRECTABLE, uncorrectable_after);
   $display("BNL_INFO DESC_UNCORRECTABLE rose by %0d", uncorrectable_after - uncorrectable_before);
-  if (uncorrectable_after == uncorrectable_before) tb_fail("DESC_UNCORRECTABLE did not count");
+  if (uncorrectable_after - uncorrectable_before != 1) begin
+    tb_fail($sformatf("DESC_UNCORRECTABLE rose by %0d, expected 1 for one poisoned handle",
+                      uncorrectable_after - uncorrectable_before));
+  end
   for (int p = 0; p < 4; p++) read_port_mib(p, MIB_FLUSHED, flushed_after[p]);
   $display("BNL_INFO FLUSHED rose by %0d %0d %0d %0d", flushed_after[0] - flushed_before[0],
            flushed_after[1] - flushed_before[1], flushed_after[2] - flushed_before[2],
