@@ -87,17 +87,116 @@ def read_tests(selection):
     return tests
 
 
+# EXCLUSIONS
+Exclusion = collections.namedtuple("Exclusion", "pattern lines reason what")
+END_KEYWORDS = {"function": "endfunction", "task": "endtask", "module": "endmodule"}
+IDENTIFIER = r"[A-Za-z_][A-Za-z0-9_$]*"
+
+
+def blanked_source(path):
+    """Text of a source file with its comments and strings turned into spaces,
+    so that offsets and line numbers stay those of the file."""
+    with open(path, errors="replace") as handle:
+        text = handle.read()
+    return re.sub(r'//[^\n]*|/\*.*?\*/|"(?:[^"\\\n]|\\.)*"',
+                  lambda match: re.sub(r"[^\n]", " ", match.group(0)), text, flags=re.S)
+
+
+def declaration_spans(path, kind, name):
+    """First and last lines of every declaration of this kind and name: from
+    its keyword to its end keyword, or for a block from its begin to the end
+    that closes it."""
+    text = blanked_source(path)
+
+    def line_of(offset):
+        return text.count("\n", 0, offset) + 1
+
+    spans = []
+    if kind == "block":
+        for match in re.finditer(rf"\bbegin\s*:\s*{re.escape(name)}\b", text):
+            depth = 0
+            for word in re.finditer(r"\b(begin|end)\b", text[match.start():]):
+                depth += 1 if word.group(1) == "begin" else -1
+                if depth == 0:
+                    spans.append((line_of(match.start()), line_of(match.start() + word.start())))
+                    break
+        return spans
+    for match in re.finditer(rf"\b{kind}\b", text):
+        # Imported, exported and extern prototypes have no body
+        before = re.findall(IDENTIFIER, text[max(0, match.start() - 40):match.start()])[-2:]
+        if set(before) & {"import", "export", "extern", "pure"}:
+            continue
+        depth = 0
+        for index in range(match.end(), len(text)):
+            if text[index] == "[":
+                depth += 1
+            elif text[index] == "]":
+                depth -= 1
+            elif depth == 0 and text[index] in "(;#":
+                break
+        declared = re.search(rf"({IDENTIFIER})\s*$", text[match.end():index])
+        if not declared or declared.group(1) != name:
+            continue
+        end = re.compile(rf"\b{END_KEYWORDS[kind]}\b").search(text, index)
+        if not end:
+            sys.exit(f"{path}: {kind} {name} has no {END_KEYWORDS[kind]}")
+        spans.append((line_of(match.start()), line_of(end.start())))
+    return spans
+
+
 def read_exclusions():
-    """Exclusions as (pattern, lines or empty, reason). A whole file leaves the
-    lcov data, and a line range gets no coverage points in the model."""
+    """Exclusions of dv/coverage_exclusions.txt, each line a target and its reason:
+    PATTERN                  every file the pattern matches leaves the lcov data
+    PATH:KIND:NAME           the function, task, module or named block of that name
+    PATH:FIRST-LAST "TEXT"   a line range whose first line must still hold TEXT
+    A declaration is looked up in the current source on every run and must be
+    found exactly once, and a range whose first line has moved fails the run.
+    Named and ranged lines get no coverage points in the model."""
     rules = []
-    for number, target, reason in entries(EXCLUSIONS):
+    for number, target, rest in entries(EXCLUSIONS):
+        where = f"{EXCLUSIONS}:{number}"
+        path, _, place = target.partition(":")
+        full = os.path.join(ROOT, path)
+        if not place:
+            if not rest:
+                sys.exit(f"{where}: an exclusion needs a reason")
+            if not glob.glob(full):
+                sys.exit(f"{where}: {path} matches no file")
+            rules.append(Exclusion(path, "", rest, "whole file"))
+            continue
+        if not os.path.isfile(full) or glob.has_magic(path):
+            sys.exit(f"{where}: {path} is not a file, and a range or name needs one")
+        named = re.fullmatch(rf"(function|task|module|block):({IDENTIFIER})", place)
+        ranged = re.fullmatch(r"(\d+)(?:-(\d+))?", place)
+        if named:
+            kind, name = named.groups()
+            spans = declaration_spans(full, kind, name)
+            if len(spans) != 1:
+                sys.exit(f"{where}: {kind} {name} found {len(spans)} times in {path}, "
+                         "expected once")
+            first, last = spans[0]
+            reason, what = rest, f"{kind} {name}"
+        elif ranged:
+            quoted = re.fullmatch(r'"([^"]+)"\s*(.*)', rest)
+            if not quoted:
+                sys.exit(f'{where}: a line range needs the text of its first line in quotes')
+            text, reason = quoted.groups()
+            first = int(ranged.group(1))
+            last = int(ranged.group(2) or first)
+            with open(full, errors="replace") as handle:
+                lines = handle.read().splitlines()
+            if not 1 <= first <= last <= len(lines):
+                sys.exit(f"{where}: lines {place} are not in {path}")
+            if text not in lines[first - 1]:
+                now = [str(index) for index, line in enumerate(lines, 1) if text in line]
+                sys.exit(f"{where}: line {first} of {path} does not hold {text!r}"
+                         + (f", which is now on line {', '.join(now)}" if now else ""))
+            what = f"lines from {text!r}"
+        else:
+            sys.exit(f"{where}: expected PATTERN, PATH:KIND:NAME or PATH:FIRST-LAST")
         if not reason:
-            sys.exit(f"{EXCLUSIONS}:{number}: an exclusion needs a reason")
-        pattern, _, lines = target.partition(":")
-        if lines and not re.fullmatch(r"\d+(-\d+)?", lines):
-            sys.exit(f"{EXCLUSIONS}:{number}: expected PATH:FIRST-LAST")
-        rules.append((pattern, lines, reason))
+            sys.exit(f"{where}: an exclusion needs a reason")
+        rules.append(Exclusion(path, f"{first}-{last}", reason, what))
     return rules
 
 
@@ -183,9 +282,9 @@ def build(key, build_dir, jobs, rules):
         handle.write("`verilator_config\n")
         for pattern in UNCOUNTED:
             handle.write(f'coverage_off -file "{pattern}"\n')
-        for pattern, lines, _ in rules:
-            if lines:
-                handle.write(f'coverage_off -file "{pattern}" -lines {lines}\n')
+        for rule in rules:
+            if rule.lines:
+                handle.write(f'coverage_off -file "{rule.pattern}" -lines {rule.lines}\n')
     state = dict(key=key, log=os.path.join(model, "build.log"), binary=os.path.join(obj, "model"),
                  jobs=jobs)
 
@@ -328,7 +427,7 @@ def design_tracefile(merged, build_dir, rules):
     design = os.path.join(build_dir, "design.info")
     # Verilator names the files relative to the repository
     lcov("--extract", info, "*rtl/*", "--output-file", design)
-    removed = ["*" + pattern for pattern, lines, _ in rules if not lines]
+    removed = ["*" + rule.pattern for rule in rules if not rule.lines]
     if removed:
         lcov("--remove", design, *removed, "--output-file", design)
     return design
@@ -420,8 +519,9 @@ def main():
     parser = argparse.ArgumentParser(
         description="Line, branch and cover-point coverage of the RTL over the tests of "
         "dv/*/tests.list, or of those a --tests-file names, from the passing runs only.",
-        epilog="Each line of dv/coverage_exclusions.txt holds a path pattern, optionally "
-        "followed by :first-last lines, and then the reason.")
+        epilog="Each line of dv/coverage_exclusions.txt holds a path pattern, or a path "
+        "followed by :function:NAME (or task, module, block), or by :first-last and the "
+        "quoted text of the first line, and then the reason.")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "coverage"))
     parser.add_argument("--timeout", type=int, default=3600)
@@ -612,6 +712,9 @@ def main():
                    stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
     out.append(f"lcov data of the design: {os.path.relpath(design, ROOT)}, uncovered lines "
                f"and branches: {os.path.relpath(html, ROOT)}")
+    out.append("excluded from lines and branches, as found in this run's source:")
+    for rule in rules:
+        out.append(f"    {rule.pattern + (':' + rule.lines if rule.lines else ''):40s} {rule.what}")
 
     # Time spent
     out.append("")

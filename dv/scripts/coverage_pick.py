@@ -195,7 +195,7 @@ def main():
     arguments = parser.parse_args()
     run_dir = os.path.abspath(arguments.run)
     rules = coverage.read_exclusions()
-    removed = ["*" + pattern for pattern, lines, _ in rules if not lines]
+    removed = ["*" + rule.pattern for rule in rules if not rule.lines]
 
     passed, builds, scope = read_run(run_dir)
     listed = {test["name"]: test for test in coverage.read_tests([])}
