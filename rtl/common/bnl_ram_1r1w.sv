@@ -34,7 +34,9 @@ module bnl_ram_1r1w #(
 
   always_ff @(posedge clk) begin
     if (wr_en) memory[wr_addr] <= wr_data;
-    if (rd_en) rd_data <= (32'(rd_addr) < Depth) ? memory[rd_addr] : '0;
+    if (rd_en) begin
+      rd_data <= (32'(rd_addr) < Depth) ? memory[rd_addr] : '0;
+    end
   end
 `endif
 
