@@ -63,7 +63,7 @@ Test plan
 ---------
 
 A test exists when its line is in a ``tests.list`` file. ``make test`` runs
-the lines without the ``run=regress`` mark, 270 of the 311 on this tree, and
+the lines without the ``run=regress`` mark, 283 of the 324 on this tree, and
 ``make regress`` runs every line of every list, the three long runs included.
 ``doc/test_selection.rst`` gives the rule of the selection and, for each of
 the 41 top-level tests left out, the selected test of the same feature. Each
@@ -639,17 +639,28 @@ to an output pin of either netlist.
 =====================================  =======  =========  ==========  ============  ==================
 Build                                  Cells    Registers  Core slack  Ideal clocks  Make target
 =====================================  =======  =========  ==========  ============  ==================
-Full size (``rtl/build/default.f``)    490,080  118,887    4 ps        -169 ps       ``make synth``
-Place and route (``rtl/build/pnr.f``)  514,824  136,677    62 ps       -88 ps        ``make synth-pnr``
+Full size (``rtl/build/default.f``)    487,900  118,890    21 ps       -127 ps       ``make synth``
+Place and route (``rtl/build/pnr.f``)  513,177  136,680    49 ps       -106 ps       ``make synth-pnr``
 =====================================  =======  =========  ==========  ============  ==================
 
 The core slack is the synthesis estimate of the layout, on paths from the
-decision pipeline's node fields to the node table's write line, and the port
-clocks have at least 1,740 ps to spare. The ideal-clock count, with wires
-estimated by fan-out alone before any repair, misses on the host port's
-queue count in the forwarding unit (full size) and on a way select of the
-drop table (place and route). Both units' layouts meet timing, and the
+decision pipeline's node fields to the node table's write line (full size)
+and inside the editor's setup stage (place and route). The ideal-clock count,
+with wires estimated by fan-out alone before any repair, misses on the
+allocator's free count in the buffer manager (full size) and on a way select
+of the node table (place and route). The units' layouts meet timing, and the
 layouts are the timing sign-off.
+
+Every port-clock endpoint of the ideal-clock count is a crossing path, with
+at least 545 ps to spare against the crossing limit of half a core period.
+The layout estimate also lists the port reset inputs into the first flops of
+the synchronizers and into the configuration register of the port side, with
+up to 70 ps (full size) and 145 ps (place and route) missing. These are
+crossing endpoints, and the estimate holds the reset input to the crossing
+limit of its endpoint. Static timing of the full-size netlist with
+``syn/bnl_top.sdc`` times the same reset path of the interlink against the
+port period, with 3,726 ps of slack. The other builds' reset paths were not
+timed that way.
 
 ``make gate`` runs the full-size netlist with the ASAP7 cell models and our
 own RAM models (``dv/gate``) in ``top_lan_to_interlink``,
@@ -685,10 +696,35 @@ placed on its table inputs after global route otherwise took one path to
 between two M5 tracks, which keeps the router's access vias off the register
 files' M4 power rails. The node table's layout swaps no pins and rebuilds no
 logic, which keeps its equivalence proof short. ``make pnr`` laid out every
-unit, and the decision pipeline again after its last RTL change, which left
-the other units and the tables' module names as they were. Cells exclude
-fill, tap and decap cells, and each slack gives the worst and the total
-negative slack in picoseconds.
+unit. The port, management and forwarding units were laid out again after
+their last RTL changes and the crossing limit, and the decision pipeline
+after its own, which left the other units and the tables' module names as
+they were. Cells exclude fill, tap and decap cells, and each slack gives the
+worst and the total negative slack in picoseconds.
+
+Every crossing path between ``clk_core`` and ``port_clk`` is held to half a
+core period (869.5 ps), measured from the clock pin of the launching flop.
+The sign-off report of each port unit gives the crossing endpoints and the
+worst arrival and slack of each direction at each corner, and ``make pnr``
+fails a port unit that misses the limit or lacks a line. The skew of the
+sending clock tree, which the other half of the core period covers, is not
+checked by the report.
+
+==========================  =========  =========  ==============  ===========
+Port unit (``make pnr``)    Corner     Direction  Worst arrival   Worst slack
+==========================  =========  =========  ==============  ===========
+LAN A and B                 WC         to port    276.2 ps        592.1 ps
+LAN A and B                 WC         to core    290.8 ps        579.1 ps
+LAN A and B                 BC         to port    128.9 ps        741.3 ps
+LAN A and B                 BC         to core    141.5 ps        730.1 ps
+interlink                   WC         to port    273.8 ps        591.6 ps
+interlink                   WC         to core    283.7 ps        586.5 ps
+interlink                   BC         to port    127.5 ps        742.2 ps
+interlink                   BC         to core    137.9 ps        732.6 ps
+==========================  =========  =========  ==============  ===========
+
+Each port unit has 132 crossing endpoints towards the port and 144 towards
+the core.
 
 =============================  =======  ======  ===========  ==========  ===========  ==========  ===  ======
 Unit (``make pnr``)              Cells  Macros  WC setup     WC hold     BC setup     BC hold     DRC  Result
@@ -696,13 +732,13 @@ Unit (``make pnr``)              Cells  Macros  WC setup     WC hold     BC setu
 ``bnl_tsu``                      2,348       0  124.2 / 0.0  25.4 / 0.0  600.4 / 0.0  29.2 / 0.0    0  pass
 ``bnl_sup``                      2,678       0  174.9 / 0.0  26.1 / 0.0  258.9 / 0.0  31.1 / 0.0    0  pass
 ``bnl_ingress``                 14,128       0  13.6 / 0.0   37.3 / 0.0  184.2 / 0.0  34.0 / 0.0    0  pass
-``bnl_port``, LAN A and B       21,658       0  586.1 / 0.0  13.8 / 0.0  813.7 / 0.0  22.8 / 0.0    0  pass
-``bnl_port``, interlink         21,404       0  594.6 / 0.0  13.4 / 0.0  816.8 / 0.0  25.5 / 0.0    0  pass
+``bnl_port``, LAN A and B       23,278       0  579.1 / 0.0  26.9 / 0.0  730.1 / 0.0  24.6 / 0.0    0  pass
+``bnl_port``, interlink         23,224       0  586.5 / 0.0  22.9 / 0.0  732.6 / 0.0  25.5 / 0.0    0  pass
 ``bnl_editor``                  36,519       0  122.3 / 0.0  49.9 / 0.0  235.4 / 0.0  22.2 / 0.0    0  pass
-``bnl_mgmt``                    38,428       2  16.7 / 0.0   47.1 / 0.0  183.8 / 0.0  10.5 / 0.0    0  pass
+``bnl_mgmt``                    38,106       2  75.0 / 0.0   40.2 / 0.0  213.7 / 0.0  17.1 / 0.0    0  pass
 drop table, 1,024 entries       52,811       8  50.1 / 0.0   45.9 / 0.0  579.5 / 0.0  21.9 / 0.0    0  pass
 ``bnl_bufmgr``, 64 KiB          87,397       9  13.6 / 0.0   54.4 / 0.0  168.9 / 0.0  2.2 / 0.0     0  pass
-``bnl_fwd``                     80,227       0  183.6 / 0.0  57.6 / 0.0  259.6 / 0.0  25.7 / 0.0    0  pass
+``bnl_fwd``                     80,290       0  83.4 / 0.0   57.4 / 0.0  212.0 / 0.0  25.7 / 0.0    0  pass
 node table, 256 entries        114,273      16  63.1 / 0.0   42.7 / 0.0  588.9 / 0.0  9.8 / 0.0     0  pass
 proxy table, 512 entries        41,315       8  107.2 / 0.0  35.8 / 0.0  607.8 / 0.0  19.1 / 0.0    0  pass
 ``bnl_decide``, no tables       42,593       6  52.6 / 0.0   36.2 / 0.0  218.2 / 0.0  6.0 / 0.0     0  pass
@@ -736,22 +772,23 @@ Unit (``make eq``)    Module and parameters                        Netlist SHA-2
 ``tsu``               ``bnl_tsu``                                  ``2f5930d61616``  pass        0 s
 ``sup``               ``bnl_sup``                                  ``60ed6ab39f20``  pass        1 s
 ``ingress``           ``bnl_ingress``                              ``875770409092``  pass        4 s
-``port_lan``          ``bnl_port``, PortIndex=0 and 1              ``ab25bd74ad59``  pass        35 s
-``port_interlink``    ``bnl_port``, PortIndex=2                    ``67671c3be0ee``  pass        16 s
+``port_lan``          ``bnl_port``, PortIndex=0 and 1              ``25cc9caf4902``  pass        85 s
+``port_interlink``    ``bnl_port``, PortIndex=2                    ``81df6aeee140``  pass        25 s
 ``editor``            ``bnl_editor``                               ``b493183a91f5``  pass        9 s
-``mgmt``              ``bnl_mgmt``                                 ``705377cf4058``  pass        6 s
+``mgmt``              ``bnl_mgmt``                                 ``24d701b000ae``  pass        16 s
 ``drop_table``        ``bnl_hash_table__767cb4bf``, 1,024 entries  ``023e2a235d3b``  pass        12 s
 ``bufmgr``            ``bnl_bufmgr``                               ``57b3849ff0b4``  pass        14 s
-``fwd``               ``bnl_fwd``                                  ``fb78a53c5d17``  pass        30 s
+``fwd``               ``bnl_fwd``                                  ``4cafa201b181``  pass        84 s
 ``node_table``        ``bnl_hash_table__9a0b3a11``, 256 entries    ``a13dc3ce4c8d``  pass        85 s
 ``proxy_table_full``  ``bnl_hash_table__3031a82d``, 512 entries    ``7dd7c1ac44d8``  pass        9 s
 ``decide``            ``bnl_decide``, tables as black boxes        ``c7e98291d814``  pass        281 s
 ``decide``, reset     the same, from two reset cycles              ``c7e98291d814``  no answer   1,374 s
 ====================  ===========================================  ================  ==========  =====
 
-Every unit passes from power-up. The decision pipeline was laid out again
-after its last RTL change and proved on that layout. The other units' RTL is
-unchanged since the layouts above, which ``make pnr`` and ``make eq`` ran on.
+Every unit passes from power-up. The port, management and forwarding units
+and the decision pipeline were laid out again after their last RTL changes
+and proved on those layouts. The other units' RTL is unchanged since the
+layouts above, which ``make pnr`` and ``make eq`` ran on.
 The decision pipeline's proof takes as hints the inner stages of a synthesis
 of the pipeline alone (``make eq-stages``, then ``make eq
 EQ_HINTS=build/synth/decide/stages``). The checker believes nothing in a
