@@ -293,7 +293,7 @@ Register map
      - ``WEIGHT[p][h]``
      - RW, shadowed
      - Round-robin weights of classes 4h to 4h+3 of port p, eight bits each,
-       class 4h in bits 7:0. Reset 1.
+       class 4h in bits 7:0. A weight of 0 counts as 1. Reset 1.
    * - 0x1000 + 8i
      - ``MIB[i]``
      - RO

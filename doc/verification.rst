@@ -931,6 +931,18 @@ without failing. Items marked (release) block the release.
 - The editor's shift stage is proved to 14 cycles only, for frames of 33 to
   200 bytes without error words, and the drop write-back proof covers the
   late stages of the decision pipeline, not its tables.
+- A core reset sets the held word of the port configuration handshake to
+  its reset value while the port side may be taking the previous word, so
+  the port can hold a mixed configuration for a few port cycles until the
+  word sent again after the reset arrives. Its FIFOs are then already
+  inactive (reasoned from the RTL, untested).
+- The crossing check of the port layouts covers the data paths against half
+  a core period. The skew of the sending clock tree, which the other half
+  covers, is read from the clock tree report (about 127 ps of insertion
+  delay in the LAN port) but not checked.
+- No test sets a round-robin weight of 0, which the register note counts as
+  1, and the interface note does not fix which port the ingress arbiter
+  serves first after a reset.
 - The HSR rows of ``make mutants`` are caught by unit tests alone. Of the
   top-level HSR tests run against them, none catches M42, M49 or M50.
 
