@@ -439,7 +439,12 @@ runs the tests of ``dv/coverage_tests.list``, which ``make coverage-pick``
 picks from a run of every test (``make coverage-full``) so that every line,
 branch and cover point stays hit, and those of
 ``dv/coverage_tests_added.list``, each with its reason. Each exclusion stands
-in ``dv/coverage_exclusions.txt`` with its reason.
+in ``dv/coverage_exclusions.txt`` with its reason. An exclusion names the
+function, task, module or named block that it removes, and ``make coverage``
+finds that declaration in the source of each run and fails unless it is
+found exactly once. A line range stands only for part of a block, and its
+entry quotes the text of its first line, so a range that has moved fails the
+run. The report lists the lines that each exclusion took in that run.
 
 Proofs
 ------
@@ -558,9 +563,11 @@ the ``.ci/run`` under Run time of CI.
 Results
 -------
 
-These figures were printed by ``make regress`` on this tree, which passed
-313 of its 314 tests (``top_seq_restart`` as listed) in 1,880 s and 3,754 CPU
-seconds on two jobs.
+These figures were printed by ``make regress`` on the tree of ``v1.0``,
+which passed 313 of its 314 tests (``top_seq_restart`` as listed) in 1,880 s
+and 3,754 CPU seconds on two jobs. On this tree the ``make test`` stage of
+``.ci/run`` printed the same figures for every test of the table that it
+runs, all but ``top_lan_a_fail_live`` and ``top_seq_wrap_twice``.
 
 ==================================  ====================================================================================================
 Test (``make regress``)             Result
@@ -608,24 +615,24 @@ Unit         Lines                     Branches
 ===========  ========================  ===========================
 ``bufmgr``   99.5 % (750 of 754)       98.4 % (3,558 of 3,615)
 ``cdc``      100.0 % (128 of 128)      99.6 % (704 of 707)
-``common``   100.0 % (7 of 7)          98.0 % (144 of 147)
+``common``   100.0 % (8 of 8)          97.5 % (157 of 161)
 ``editor``   99.8 % (402 of 403)       96.4 % (2,087 of 2,166)
 ``fwd``      99.3 % (294 of 296)       98.0 % (290 of 296)
 ``ingress``  99.0 % (385 of 389)       98.6 % (410 of 416)
 ``mac``      98.8 % (580 of 587)       95.7 % (1,350 of 1,410)
-``mgmt``     96.7 % (768 of 794)       97.3 % (289 of 297)
-``port``     100.0 % (5 of 5)          100.0 % (24 of 24)
+``mgmt``     97.4 % (773 of 794)       97.6 % (290 of 297)
+``port``     100.0 % (10 of 10)        100.0 % (48 of 48)
 ``sup``      100.0 % (177 of 177)      99.5 % (440 of 442)
 ``tables``   99.3 % (1,136 of 1,144)   90.8 % (6,535 of 7,196)
 ``top``      100.0 % (14 of 14)        100.0 % (4 of 4)
 ``tsu``      100.0 % (44 of 44)        100.0 % (10 of 10)
-Block        98.9 % (4,690 of 4,742)   94.7 % (15,845 of 16,730)
+Block        99.0 % (4,701 of 4,748)   94.7 % (15,883 of 16,768)
 ===========  ========================  ===========================
 
 All 299 cover points were hit, ``dv/coverage_known_misses.txt`` is empty,
 and ``top_coupling_port2_join_prp_a`` and ``_prp_b`` reach the port 2 joins.
-The stage took 1,236 s on two cores, of which 97 CPU seconds went to verilating,
-1,196 to the C++ builds (433 for the min model) and 784 to the runs.
+The stage took 2,512 s on two cores, of which 177 CPU seconds went to
+verilating, 2,409 to the C++ builds and 1,710 to the runs.
 
 Synthesis and netlist simulation
 --------------------------------
@@ -807,25 +814,28 @@ Run time of CI
 The project's CI budget is 60 minutes for ``.ci/run`` on two cores, and the
 requirements aim at half an hour. The test runner builds each model alone
 first and then runs the tests longest first by ``dv/test_seconds.json``. We
-ran ``.ci/run`` on a clean clone of this tree (commit 3540423, after which
-only documents, the scripts of ``make eq`` and the place of the runners'
-build-folder lock changed) with an empty ``HOME``,
-on two cores of an eight-core machine (``taskset -c 0,1``) with nothing else
-running. It passed in 2,700 s (45.0 minutes) and 5,289 CPU seconds.
+ran ``.ci/run`` on a clean clone of this tree (commit 24f1f86, after which
+only documents changed) with an empty ``HOME``, on two cores of an
+eight-core machine (``taskset -c 0,1``) with nothing else running. It passed
+in 6,033 s (100.6 minutes), which misses the budget of 60 minutes. The same
+run on the tree of ``v1.0``, on another machine of this kind, took 2,700 s
+(45.0 minutes) and 5,289 CPU seconds. The tests took about 2.4 times the CPU
+seconds of that machine here, so the budget holds only on the faster of the
+machines that CI can get.
 
 =======================  ================  ===================================
 Stage of ``make ci``     Two cores, wall   CPU s
 =======================  ================  ===================================
-``make lint``, ``elab``  23 s              not taken apart
-``make test``            1,176 s           2,344 in the runs, 270 tests
-``make coverage``        1,236 s           97 verilate, 1,196 C++, 784 runs
-``make formal``          482 s, beside     not taken apart
-``make mutants-ci``      265 s             502 in the rows
+``make lint``, ``elab``  52 s              not taken apart
+``make test``            2,803 s           5,565 in the runs, 283 tests
+``make coverage``        2,513 s           177 verilate, 2,409 C++, 1,710 runs
+``make formal``          974 s, beside     not taken apart
+``make mutants-ci``      579 s             1,118 in the rows
 =======================  ================  ===================================
 
-``make test`` passed 269 of its 270 tests, with ``top_seq_restart`` failing
-as listed. Nine of its models got the simulator's slow-form marker, and one
-ended without its linked form (``tools/README.rst``). ``make coverage`` ran
+``make test`` passed 282 of its 283 tests, with ``top_seq_restart`` failing
+as listed. Seven of its models got the simulator's slow-form marker, and seven
+ended without their linked form (``tools/README.rst``). ``make coverage`` ran
 its 53 tests under Verilator, ``make formal`` passed its eight jobs, and
 ``make mutants-ci`` killed 50 rows and proved M35 equivalent.
 
@@ -839,6 +849,10 @@ Each item is open on this tree, with its reason. A failing test stays in its
 ``tests.list`` and in ``dv/known_failures.list``, which ``make test`` reports
 without failing. Items marked (release) block the release.
 
+- ``.ci/run`` took 100.6 minutes on two cores of this tree's machine,
+  against the budget of 60 (Run time of CI). Most of it is ``make test``
+  and ``make coverage``, whose tests ran at about 2.4 times the CPU seconds
+  of the machine that measured 45.0 minutes for ``v1.0``.
 - ``top_seq_restart`` fails. It restarts a node while LAN B still carries
   earlier copies, outside the restart limit, and three late copies are
   delivered twice, uncounted, as the interface note states.
@@ -949,8 +963,16 @@ without failing. Items marked (release) block the release.
 Release
 -------
 
-Release 1.0 is tagged ``v1.0`` on this tree. Every feature of the
-requirements is present, ``make regress`` and ``.ci/run`` pass, and every
-planted fault but the two waived rows runs in CI. No known issue above is
+Release 1.0 is tagged ``v1.0``. Every feature of the requirements was
+present, ``make regress`` and ``.ci/run`` passed on its tree, and every
+planted fault but the two waived rows ran in CI. No known issue above is
 data corruption or a hang, and none blocks the release, each for the reason
 given in its line.
+
+This tree adds repairs after the tag: the bus valids held low in a bus
+reset (DR-56), the first weighted round from class 0 (DR-57), the registered
+link-up input of its synchronizer (DR-58), the crossing limit of half a core
+period (DR-59), coverage exclusions named by declaration, and the interface
+note's open points. The changed units were laid out and proved again, and
+``make synth``, ``make synth-pnr``, ``make gate`` and ``make gate-pnr`` ran
+on it. ``make regress`` was not run on this tree and it carries no tag.
