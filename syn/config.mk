@@ -24,7 +24,14 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan
+# The top's own logic is a few hundred cells among about 1,160 pins, which need
+# 56 um of edge at one M4 or M5 track each, so its die is sized by its pins.
+ifeq ($(UNIT_MODULE),bnl_top)
+export DIE_AREA = 0 0 40 40
+export CORE_AREA = 2 2 38 38
+else
 export CORE_UTILIZATION ?= 40
+endif
 export PLACE_DENSITY ?= 0.60
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2

@@ -18,13 +18,27 @@ foreach clock [all_clocks] {
 }
 
 # CROSSINGS
-# Only the port units have port_clk. Each endpoint gives its two worst paths, so
-# that the worst arrival is not lost where the other edge of the data has the
-# smaller setup time. The limit is written as none unless one max delay covers
-# every path.
-if {[llength [get_clocks -quiet port_clk]]} {
+# The port units have port_clk, and the top's own logic the three port clocks
+# of bnl_top. Each endpoint gives its two worst paths, so that the worst arrival
+# is not lost where the other edge of the data has the smaller setup time. The
+# limit is written as none unless one max delay covers every path.
+set clocks clk_core
+foreach name {port_clk lan_a_clk lan_b_clk interlink_clk} {
+  if {[llength [get_clocks -quiet $name]]} {
+    lappend clocks $name
+  }
+}
+set directions {}
+foreach from $clocks {
+  foreach to $clocks {
+    if {$from ne $to} {
+      lappend directions $from $to
+    }
+  }
+}
+if {[llength $directions]} {
   foreach corner $::env(CORNERS) {
-    foreach {from to} {clk_core port_clk port_clk clk_core} {
+    foreach {from to} $directions {
       set ends [find_timing_paths -from [get_clocks $from] -to [get_clocks $to] -path_delay max \
         -scenes $corner -group_path_count 1000000 -endpoint_path_count 2]
       set endpoints [dict create]
