@@ -141,13 +141,22 @@ for unit in "$@"; do
     cp "$assembled" "$work/in/assembled.v"
     box_pattern=$(sed 's/,/|/g' <<< "$boxes")
     renamed=0
+    matched=0
+    # An escaped instance name (\g_port[0].u_port) is taken literally, and is
+    # followed by two spaces in both files.
     while read -r box instance; do
-      sed -i -E "s/^  ($box_pattern)(__[A-Za-z0-9_]+)? $instance \(/  $box $instance (/" "$work/in/assembled.v"
+      pattern=$(sed -E 's/[][\\.^$*+?(){}|/]/\\&/g' <<< "$instance")
+      replacement=$(sed -E 's/[\\&/]/\\&/g' <<< "$instance")
+      sed -i -E "s/^  ($box_pattern)(__[A-Za-z0-9_]+)? $pattern +\(/  $box $replacement (/" "$work/in/assembled.v"
       renamed=$((renamed + 1))
+      if [ "$(grep -cE "^  $box $pattern +\(" "$work/in/assembled.v")" -eq 1 ]; then
+        matched=$((matched + 1))
+      fi
     done < <(sed -nE "s/^\s*(($box_pattern)(__[A-Za-z0-9_]+)?)\s+(\S+)\s*\(.*/\1 \4/p" "$work/in/ref.v")
-    left=$(grep -cE "^  ($box_pattern)(__[A-Za-z0-9_]+)? \S+ \(" "$work/in/assembled.v")
-    if [ "$renamed" -eq 0 ] || [ "$left" -ne "$renamed" ]; then
-      echo "$unit FAIL $renamed boxes in the reference, $left in $assembled" | tee -a "$summary"
+    left=$(grep -cE "^  ($box_pattern)(__[A-Za-z0-9_]+)? \S+ +\(" "$work/in/assembled.v")
+    if [ "$renamed" -eq 0 ] || [ "$left" -ne "$renamed" ] || [ "$matched" -ne "$renamed" ]; then
+      echo "$unit FAIL $renamed boxes in the reference, $left in $assembled, $matched of them matched" |
+        tee -a "$summary"
       status=1
       continue
     fi

@@ -95,6 +95,14 @@ def bits_of(expression, widths):
     return [(name, index) for index in range(msb, lsb + step, step)]
 
 
+def port_name(instance, pin, index):
+    """A new port's name. Escaped parts (generate blocks, interface pins) become plain."""
+    name = f"{instance}_{pin}" if index is None else f"{instance}_{pin}_{index}"
+    if re.fullmatch(r"[A-Za-z_][\w$]*", name):
+        return name
+    return re.sub(r"_*[^A-Za-z0-9_]+_*", "_", name).strip("_")
+
+
 def net_text(bit):
     name, index = bit
     if name == "const":
@@ -179,7 +187,7 @@ def cut_apart(modules, top, apart_names):
         short = instance[2:] if instance.startswith("u_") else instance
         for pin, direction, pairs in connections:
             for index, bit in pairs:
-                port = f"{short}_{pin}" if index is None else f"{short}_{pin}_{index}"
+                port = port_name(short, pin, index)
                 name, bit_index = bit
                 if name == "const":
                     continue
@@ -204,6 +212,12 @@ def cut_apart(modules, top, apart_names):
                 elif bit not in driven_apart:
                     renamed[name] = port
                     new_ports.append((port, "output"))
+
+    taken = set(port_order)
+    for name, _ in new_ports:
+        if name in taken:
+            sys.exit(f"two ports of {top} are named {name}")
+        taken.add(name)
 
     # Unit without the instances
     def rename(match):
@@ -252,7 +266,8 @@ def cut_apart(modules, top, apart_names):
         for pin, _, pairs in pins:
             bits = [net_text((wrapper_wires[bit], None)) if bit in wrapper_wires else net_text(bit)
                     for _, bit in pairs]
-            connections.append(f"    .{pin}({{ {', '.join(bits)} }})" if bits else f"    .{pin}()")
+            pin_text = net_text((pin, None))
+            connections.append(f"    .{pin_text}({{ {', '.join(bits)} }})" if bits else f"    .{pin_text}()")
         assembled.append(",\n".join(connections))
         assembled.append("  );")
     assembled.append("endmodule")
