@@ -3,7 +3,8 @@
 
 Fails on a missing report or section, a line it cannot parse, a negative
 slack, an unrouted net or a router DRC violation. A unit with a port clock
-also fails on a crossing path that misses half a core period.
+also fails on a missing crossing line or a crossing path that misses half a
+core period.
 """
 import os
 import re
@@ -18,8 +19,11 @@ CROSSING_START = re.compile(r"crossing ")
 CROSSING = re.compile(
     r"crossing (\w+) (\w+)->(\w+) endpoints (\d+) worst_arrival (-?[\d.]+) ps "
     r"worst_slack (-?[\d.]+) ps limit ([\d.]+) ps$")
-PORT_CLOCK = re.compile(r"^\s*input\s+port_clk\s*;", re.MULTILINE)
-DIRECTIONS = (("clk_core", "port_clk"), ("port_clk", "clk_core"))
+NO_CROSSING = re.compile(
+    r"crossing (\w+) (\w+)->(\w+) endpoints 0 worst_arrival none ps worst_slack none ps limit none ps$")
+# port_clk of the port units, the three port clocks of the top's own logic
+PORT_CLOCKS = ("port_clk", "lan_a_clk", "lan_b_clk", "interlink_clk")
+PORT_CLOCK = re.compile(r"^\s*input\s+(\w+)\s*;", re.MULTILINE)
 DRC_START = re.compile(r"violation type:")
 DRC_DETAIL = re.compile(r"\s+(srcs:|bbox|comment:|type:|layer:)")
 CORNERS = ("WC", "BC")
@@ -38,35 +42,50 @@ def read(path, errors):
 
 
 def check_crossings(work, name, periods, crossings, figures, errors):
-    """Every crossing path of a port unit must meet half a core period."""
+    """Every crossing path of a unit with port clocks must meet half a core period.
+
+    A port unit must have crossing paths both ways. The top's own logic need
+    have none, but every direction between its four clocks must be reported.
+    """
     netlist = os.path.join(work, f"{name}.v")
     if not os.path.isfile(netlist):
         fail(errors, f"missing netlist {netlist}")
         return
     with open(netlist, errors="replace") as handle:
-        port_clock = PORT_CLOCK.search(handle.read()) is not None
-    if not port_clock:
+        inputs = set(PORT_CLOCK.findall(handle.read()))
+    port_clocks = [clock for clock in PORT_CLOCKS if clock in inputs]
+    if not port_clocks:
         if crossings:
-            fail(errors, "crossing lines in a unit without port_clk")
+            fail(errors, "crossing lines in a unit without a port clock")
         return
 
     # The limit is the rule's, so a report that carries another one fails.
+    for clock in ["clk_core"] + port_clocks:
+        if clock not in periods:
+            fail(errors, f"no {clock} period line in bnl_signoff.txt")
     if "clk_core" not in periods:
-        fail(errors, "no clk_core period line in bnl_signoff.txt")
         return
     expected = periods["clk_core"] / 2
     figures["crossing_limit"] = f"{expected:.1f}"
+    clocks = ["clk_core"] + port_clocks
+    directions = [(start, end) for start in clocks for end in clocks if start != end]
+    for key in crossings:
+        if key[0] not in CORNERS or (key[1], key[2]) not in directions:
+            fail(errors, f"crossing line for {key[0]} {key[1]}->{key[2]}, which the unit cannot have")
     for corner in CORNERS:
-        for start, end in DIRECTIONS:
+        for start, end in directions:
             key = (corner, start, end)
             label = f"{corner} {start}->{end}"
             if key not in crossings:
                 fail(errors, f"no crossing line for {label}")
                 continue
             endpoints, arrival, slack, limit = crossings[key]
-            figures[f"{corner}_{start}_to_{end}"] = f"{endpoints}/{arrival:.1f}/{slack:.1f}"
             if endpoints == 0:
-                fail(errors, f"no crossing paths found for {label}")
+                figures[f"{corner}_{start}_to_{end}"] = "0"
+                if "port_clk" in port_clocks:
+                    fail(errors, f"no crossing paths found for {label}")
+                continue
+            figures[f"{corner}_{start}_to_{end}"] = f"{endpoints}/{arrival:.1f}/{slack:.1f}"
             if abs(limit - expected) > 0.01:
                 fail(errors, f"crossing limit of {label} is {limit} ps, not half the core period ({expected} ps)")
             if slack < 0:
@@ -112,14 +131,19 @@ def main():
                 continue
             if CROSSING_START.match(line):
                 match = CROSSING.match(line)
-                if not match:
+                empty = NO_CROSSING.match(line)
+                if match:
+                    corner, start, end, endpoints, arrival, slack, limit = match.groups()
+                    figures_of_line = (int(endpoints), float(arrival), float(slack), float(limit))
+                elif empty:
+                    corner, start, end = empty.groups()
+                    figures_of_line = (0, None, None, None)
+                else:
                     fail(errors, f"cannot parse crossing line in bnl_signoff.txt: {line}")
                     continue
-                corner, start, end, endpoints, arrival, slack, limit = match.groups()
                 if (corner, start, end) in crossings:
                     fail(errors, f"second crossing line for {corner} {start}->{end}")
-                crossings[(corner, start, end)] = (
-                    int(endpoints), float(arrival), float(slack), float(limit))
+                crossings[(corner, start, end)] = figures_of_line
                 continue
             match = NETS.match(line)
             if match:
