@@ -217,13 +217,15 @@ synth-check:
 # module with more than one set of parameters. A third field names modules
 # whose instances stay out of the unit, their nets becoming its ports. The
 # decision pipeline is laid out so, without its three hashed tables, which are
-# units of their own. The proxy table is laid out at full
+# units of their own, and bnl_top without any unit, which leaves its reset
+# registers and glue logic (top). The proxy table is laid out at full
 # size (PNR_FULL_UNITS), where its array maps onto RAM macros and it has fewer
 # cells than at the reduced size. The forwarding unit is too, but its full-size
 # run did not route clean in three attempts, so it stays at the reduced size.
 PNR_KEPT_MODULES := bnl_port bnl_tsu bnl_ingress bnl_bufmgr bnl_decide bnl_hash_table bnl_fwd \
   bnl_editor bnl_sup bnl_mgmt
-PNR_UNITS ?= tsu:bnl_tsu sup:bnl_sup ingress:bnl_ingress port_lan:bnl_port__30a1cd59 \
+PNR_TOP_APART := bnl_port,bnl_tsu,bnl_ingress,bnl_bufmgr,bnl_decide,bnl_fwd,bnl_editor,bnl_sup,bnl_mgmt
+PNR_UNITS ?= top:bnl_top:$(PNR_TOP_APART) tsu:bnl_tsu sup:bnl_sup ingress:bnl_ingress port_lan:bnl_port__30a1cd59 \
   port_interlink:bnl_port__2878cced editor:bnl_editor mgmt:bnl_mgmt \
   drop_table:bnl_hash_table__767cb4bf bufmgr:bnl_bufmgr fwd:bnl_fwd \
   node_table:bnl_hash_table__9a0b3a11 decide:bnl_decide:bnl_hash_table
@@ -241,9 +243,10 @@ pnr:
 # which is checked at the parameters of each. The hashed tables take the sizes
 # that the decision pipeline gives them in their build, and the units of
 # PNR_FULL_UNITS are checked against the full-size build. The decision
-# pipeline is checked with its tables as black boxes, compared at their pins.
+# pipeline is checked with its tables as black boxes, and the top with every
+# unit as one, compared at their pins.
 EQ_PNR_DIR ?= build/pnr
-EQ_UNITS ?= tsu:bnl_tsu sup:bnl_sup ingress:bnl_ingress \
+EQ_UNITS ?= top:bnl_top::$(PNR_TOP_APART) tsu:bnl_tsu sup:bnl_sup ingress:bnl_ingress \
   port_lan:bnl_port__30a1cd59:PortIndex=0 port_lan:bnl_port__30a1cd59:PortIndex=1 \
   port_interlink:bnl_port__2878cced:PortIndex=2 editor:bnl_editor mgmt:bnl_mgmt \
   drop_table:bnl_hash_table__767cb4bf:Entries=1024,KeyW=72,PayloadW=3,WriteDelay=13,StaleKeyW=64,ReportDamaged=0 \
