@@ -230,12 +230,18 @@ PNR_UNITS ?= top:bnl_top:$(PNR_TOP_APART) tsu:bnl_tsu sup:bnl_sup ingress:bnl_in
   drop_table:bnl_hash_table__767cb4bf bufmgr:bnl_bufmgr fwd:bnl_fwd \
   node_table:bnl_hash_table__9a0b3a11 decide:bnl_decide:bnl_hash_table
 PNR_FULL_UNITS ?= proxy_table_full:bnl_hash_table__3031a82d
+
+# The layout sign-off: the units' layouts and report checks, the equivalence of
+# every routed unit with its RTL, and the netlist that the units were cut from
+# in the netlist simulation. Every step runs, and any failure fails the target.
 pnr:
 	$(SYNTH_SCRIPT) pnr build/synth/units $(PNR_KEPT_MODULES)
 	$(SYNTH_SCRIPT) default build/synth/units_full $(PNR_KEPT_MODULES)
 	status=0; \
 	$(PNR_SCRIPT) build/synth/units/bnl_top.v $(PNR_UNITS) || status=1; \
 	$(PNR_SCRIPT) build/synth/units_full/bnl_top.v $(PNR_FULL_UNITS) || status=1; \
+	$(MAKE) --no-print-directory eq || status=1; \
+	$(GATE_SCRIPT) pnr build/synth/units/bnl_top.v build/gate/units || status=1; \
 	exit $$status
 
 # Each routed unit of make pnr against its RTL, as
@@ -254,19 +260,26 @@ EQ_UNITS ?= top:bnl_top::$(PNR_TOP_APART) tsu:bnl_tsu sup:bnl_sup ingress:bnl_in
   node_table:bnl_hash_table__9a0b3a11:Entries=256,KeyW=48,PayloadW=182,WriteDelay=11,StaleKeyW=0 \
   decide:bnl_decide::bnl_hash_table
 EQ_FULL_UNITS ?= proxy_table_full:bnl_hash_table__3031a82d:Entries=512,KeyW=48,PayloadW=16,WriteDelay=9,StaleKeyW=0,ReportDamaged=0
-# EQ_HINTS may name a folder of synthesis stages for the units of EQ_UNITS. The
-# stages steer the search and change no claim.
-EQ_HINTS ?=
+# The decision pipeline's proof takes the stages of make eq-stages as hints,
+# made afresh for each run, because it gives no answer without them. The
+# stages steer the search and change no claim. EQ_HINTED_UNITS names the units
+# that take them.
+EQ_HINTED_UNITS ?= $(filter decide:%,$(EQ_UNITS))
+EQ_HINTS ?= build/synth/decide/stages
 eq:
 	rm -f build/eq/summary.txt
 	status=0; \
-	EQ_HINTS=$(EQ_HINTS) $(EQ_SCRIPT) $(EQ_PNR_DIR) $(EQ_UNITS) || status=1; \
-	EQ_HINTS= EQ_BUILD=default $(EQ_SCRIPT) $(EQ_PNR_DIR) $(EQ_FULL_UNITS) || status=1; \
+	$(EQ_SCRIPT) $(EQ_PNR_DIR) $(filter-out $(EQ_HINTED_UNITS),$(EQ_UNITS)) || status=1; \
+	if [ -n "$(EQ_HINTED_UNITS)" ]; then \
+	  { $(MAKE) --no-print-directory eq-stages && \
+	    EQ_HINTS=$(EQ_HINTS) $(EQ_SCRIPT) $(EQ_PNR_DIR) $(EQ_HINTED_UNITS); } || status=1; \
+	fi; \
+	EQ_BUILD=default $(EQ_SCRIPT) $(EQ_PNR_DIR) $(EQ_FULL_UNITS) || status=1; \
 	exit $$status
 
 # The decision pipeline synthesized alone, its tables as black boxes, for the
-# stages that steer its proof (EQ_HINTS=build/synth/decide/stages). The stages
-# of the synthesis that make pnr cuts the units from are too large to be read.
+# stages that steer its proof. The stages of the synthesis that make pnr cuts
+# the units from are too large to be read.
 eq-stages:
 	SYNTH_TOP=bnl_decide SYNTH_BOXES=bnl_hash_table SYNTH_STAGES=build/synth/decide/stages \
 	  $(SYNTH_SCRIPT) pnr build/synth/decide
@@ -276,12 +289,19 @@ eq-stages:
 # without reset must all be on syn/unreset_registers.txt first, so a unit that
 # has not been traced fails on its own line. Its data outputs are compared
 # only with their valid, as syn/eq_reset_outputs.txt lists them.
-EQ_RESET_UNITS ?= $(EQ_UNITS)
+# The top's own logic takes a third reset cycle, because its registers are
+# reset from the registered core reset.
+EQ_RESET_UNITS ?= $(filter-out top:%,$(EQ_UNITS))
+EQ_RESET_TOP_UNITS ?= $(filter top:%,$(EQ_UNITS))
 EQ_RESET_WALL_SECONDS ?= 900
 eq-reset:
 	rm -f build/eq_reset/summary.txt
+	status=0; \
+	EQ_MODE=reset EQ_RESET_CYCLES=3 EQ_OUT=build/eq_reset EQ_WALL_SECONDS=$(EQ_RESET_WALL_SECONDS) \
+	  $(EQ_SCRIPT) $(EQ_PNR_DIR) $(EQ_RESET_TOP_UNITS) || status=1; \
 	EQ_MODE=reset EQ_RESET_CYCLES=2 EQ_OUT=build/eq_reset EQ_WALL_SECONDS=$(EQ_RESET_WALL_SECONDS) \
-	  $(EQ_SCRIPT) $(EQ_PNR_DIR) $(EQ_RESET_UNITS)
+	  $(EQ_SCRIPT) $(EQ_PNR_DIR) $(EQ_RESET_UNITS) || status=1; \
+	exit $$status
 
 # NETLIST SIMULATION (outside CI, after the synthesis target of the same build)
 # The main path both ways and the power-up check from unknown state.
