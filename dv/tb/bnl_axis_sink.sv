@@ -26,6 +26,8 @@ module bnl_axis_sink #(
   } packet_t;
 
   packet_t packets[$];
+  packet_t log[$];  // every packet while keep_log is set
+  bit keep_log = 0;
   packet_t current;
   int ready_percent = 70;
   int beats_left = -1;  // beats to take before tready stays low, -1 for no limit
@@ -75,6 +77,7 @@ module bnl_axis_sink #(
           current.last_user = tuser;
           current.end_time  = $realtime;
           packets.push_back(current);
+          if (keep_log) log.push_back(current);
           in_packet = 0;
         end
       end

@@ -280,6 +280,8 @@ module bnl_tb;
   bit measure_latency = 0;
   bit track_pairs = 0;
   realtime copy_end[2][logic [63:0]];  // last word of each LAN copy
+  bit order_checks = 0;
+  realtime kept_copy_end[2][logic [63:0]];  // last word of each LAN copy its MAC keeps
   realtime watched[logic [63:0]];  // interlink arrival of frames a test follows
   int required_evictions_zero = 0;
   bit record_lan_a = 0;
@@ -330,6 +332,9 @@ module bnl_tb;
       end
       if (measure_latency) latency_start[key_of_lan(item.data)] = item.end_time;
       if (track_pairs) copy_end[0][key_of_lan(item.data)] = item.end_time;
+      if (order_checks && kept_by_mac(item)) begin
+        kept_copy_end[0][key_of_lan(item.data)] = item.end_time;
+      end
     end
   end
 
@@ -340,6 +345,9 @@ module bnl_tb;
         model.lan_in(1, item.data, item.code_error_at >= 0, item.tolerant, item.truncate_at >= 0);
       end
       if (track_pairs) copy_end[1][key_of_lan(item.data)] = item.end_time;
+      if (order_checks && kept_by_mac(item)) begin
+        kept_copy_end[1][key_of_lan(item.data)] = item.end_time;
+      end
     end
   end
 
@@ -425,6 +433,12 @@ module bnl_tb;
   // Egress pcaps hold what a receiver would keep.
   function automatic bit good_on_wire(xgmii_item item);
     return item.fcs_ok && item.preamble_ok && !item.code_error;
+  endfunction
+
+  // A copy that the MAC passes on: neither cut, nor broken by a control character, nor
+  // started while the receiver still signalled a fault.
+  function automatic bit kept_by_mac(xgmii_item item);
+    return item.truncate_at < 0 && item.code_error_at < 0 && !item.unmodelled;
   endfunction
 
   function automatic logic [63:0] key_of_lan(byte_q_t framed);
