@@ -1522,6 +1522,7 @@ module bnl_tb;
   `include "bnl_tb_ring_load.svh"
   `include "bnl_tb_remote_sup.svh"
   `include "bnl_tb_after_reset.svh"
+  `include "bnl_tb_ingress.svh"
 
   // TEST DISPATCH
   // A task is copied into the process that calls it, at every call, and the
@@ -1817,7 +1818,7 @@ module bnl_tb;
     end_group();
   end
 
-  // TABLE ACCESS, TAGS AND LOSSES
+  // TABLE ACCESS, TAGS, LOSSES AND INGRESS CONTENTION
   initial begin
     test_groups++;
     start_group();
@@ -1826,6 +1827,10 @@ module bnl_tb;
       "top_trailer_tags": test_trailer_tags();
       "top_both_lose": test_both_lose();
       "top_host_phase": test_host_phase();
+      "top_ingress_all_sources": test_ingress_all_sources();
+      "top_ingress_link_drops": test_ingress_link_drops();
+      "top_ingress_host_stream": test_ingress_host_stream();
+      "top_ingress_egress_stall": test_ingress_egress_stall();
       default: groups_passed++;
     endcase
     end_group();
