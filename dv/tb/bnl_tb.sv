@@ -1715,6 +1715,7 @@ module bnl_tb;
     case (test_name)
       "top_egress_link_drop": remote_fault = 0;
       "top_egress_remote_fault": remote_fault = 1;
+      "top_egress_drop_past_queues": test_egress_drop_past_queues();
       "top_oversubscribed": test_oversubscribed();
       "top_skew_evict": test_skew_evict();
       "top_worst_rate": test_worst_rate();

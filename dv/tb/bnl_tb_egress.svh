@@ -252,6 +252,82 @@ task automatic test_egress_link_drop(bit remote_fault);
   end
 endtask
 
+// FRAMES PAST THE QUEUES AT A LINK DROP OR PORT RESET
+// LAN A's queue holds host frames for it alone, each 1,500-byte frame followed by six
+// 60-byte ones. LAN A then loses its link, or its port is reset, when the second long frame
+// is 1,440 bytes out, so the short frames behind it have left the queue for the reader, the
+// editor and the transmit path. Every frame given must be sent whole or be counted in
+// MIB_FLUSHED or MIB_TX_STOMPED, and the frame cut on the wire may be counted in both.
+task automatic egress_drop_case(string what, bit port_reset);
+  localparam int Groups = 4;
+  localparam int ShortFrames = 6;
+  localparam int CutBytes = 1440;
+  int given;
+  int missing_before;
+  int missing;
+  longint seen_before;
+  longint unsigned flushed[2];
+  longint unsigned stomped[2];
+  longint unsigned refused[2];
+  longint counted;
+
+  read_port_mib(0, MIB_FLUSHED, flushed[0]);
+  read_port_mib(0, MIB_TX_STOMPED, stomped[0]);
+  read_admit_drops(0, refused[0]);
+  missing_before = port_missing(0);
+
+  step({what, ": long and short frames queued for LAN A"});
+  host_in.gap_percent = 0;
+  given = 0;
+  seen_before = lan_a_out.frames_seen;
+  for (int g = 0; g < Groups; g++) begin
+    push_host(new_frame(san_mac(190), 1500), 4'b0001);
+    for (int k = 0; k < ShortFrames; k++) push_host(new_frame(san_mac(190), 60), 4'b0001);
+    given += 1 + ShortFrames;
+  end
+  while (!host_in.idle()) @(posedge clk_core);
+  while (!(lan_a_out.frames_seen >= seen_before + longint'(ShortFrames + 1) &&
+           lan_a_out.bytes_in_frame() >= CutBytes)) begin
+    @(posedge lan_a_clk);
+  end
+
+  step({what, " on LAN A near the end of a long frame"});
+  if (port_reset) begin
+    pulse_reset("lan_a", 20);
+  end else begin
+    lan_a_in.link_fault = 1;
+    port_cycles(300);
+    lan_a_in.link_fault = 0;
+  end
+  wait_usable(4'hF);
+  port_cycles(100);
+  drain();
+
+  read_port_mib(0, MIB_FLUSHED, flushed[1]);
+  read_port_mib(0, MIB_TX_STOMPED, stomped[1]);
+  read_admit_drops(0, refused[1]);
+  missing = port_missing(0) - missing_before;
+  counted = longint'(flushed[1] - flushed[0] + stomped[1] - stomped[0] + refused[1] - refused[0]);
+  $display("BNL_INFO %s: %0d frames given, %0d not sent, %0d flushed, %0d stomped, %0d refused",
+           what, given, missing, flushed[1] - flushed[0], stomped[1] - stomped[0],
+           refused[1] - refused[0]);
+  if (missing == 0) tb_fail({what, ": every frame was sent, so nothing was cut"});
+  if (counted < longint'(missing) || counted > longint'(missing) + 1) begin
+    tb_fail($sformatf("%s: LAN A did not send %0d frames and counted %0d", what, missing, counted));
+  end
+endtask
+
+task automatic test_egress_drop_past_queues();
+  model.lossy[0] = 1;
+  model.bad_frames_ok[0] = 1;
+  egress_drop_case("link fault", 0);
+  egress_drop_case("port reset", 1);
+
+  step("LAN A after the cases");
+  for (int i = 0; i < 20; i++) push_host(new_frame(san_mac(191), random_length(60, 1500)), 4'b0001);
+  drain();
+endtask
+
 // LANS OVERSUBSCRIBED BY THE TRAILER
 // The interlink runs at its line rate in 64-byte frames tagged with PCP 0,
 // 3 and 6, and the host adds a 60-byte frame for both LANs after every
