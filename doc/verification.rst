@@ -63,7 +63,7 @@ Test plan
 ---------
 
 A test exists when its line is in a ``tests.list`` file. ``make test`` runs
-the lines without the ``run=regress`` mark, 283 of the 324 on this tree, and
+the lines without the ``run=regress`` mark, 288 of the 329 on this tree, and
 ``make regress`` runs every line of every list, the three long runs included.
 ``doc/test_selection.rst`` gives the rule of the selection and, for each of
 the 41 top-level tests left out, the selected test of the same feature. Each
@@ -241,10 +241,26 @@ Load         ``top_worst_rate`` (DR-21, DR-53) a DAN, a SAN and the host at line
              delivered once. ``top_oversubscribed`` (R3, DR-54) counted losses from the lowest class. ``top_round_robin`` (R1)
              weights 1 and 3. ``top_commit_threshold`` (R3) a threshold far below its backlog.
 Ports        ``top_egress_link_drop``, ``top_egress_remote_fault`` (R4, DR-23) a local or remote fault in mid-frame, stomped FCS
-             within 16 port cycles. A port disabled in mid-frame, that frame whole, the rest flushed (DR-40): LAN A
+             within 16 port cycles. ``top_egress_drop_past_queues`` (R4) a link fault and then a port reset on LAN A near the end
+             of a long frame with short frames behind it, each frame sent or counted (fails). A port disabled in mid-frame, that
+             frame whole, the rest flushed (DR-40): LAN A
              (``top_port_disable_lan``), LAN B (``top_port_disable_lan_b``), the interlink (``top_port_disable_interlink``), frames
              for both LANs (``top_port_disable_lan_shared``), two commits back to back (``top_port_disable_brief``).
              ``top_port_disable_receive`` (DR-32) on receive. ``top_port_disable_host`` (DR-33) the host port in mid-packet.
+Ingress      ``top_ingress_all_sources`` (R1, I1, I2) LAN A, LAN B and the interlink back to back at line rate with 64 to
+             1,528-byte frames, the host stream without pause and supervision rounds at every tick of a time base 16 times the
+             default: every frame at each egress port in the order of its source port or counted as refused, each source's
+             numbers stepping by its frames and supervision frames, every supervision frame on both LANs.
+             ``top_ingress_link_drops`` (R4, T2) the same load while the link of LAN A and then of LAN B drops in mid-frame and
+             returns: the cut frame counted as truncated and delivered from the other LAN, frames started in the fault window
+             counted as disabled, 20 frames after each return carried by the restored LAN alone (fails).
+             ``top_ingress_host_stream`` (R1, Reset) 64-byte frames on three ports against host frames of 14 to 120 bytes with
+             tvalid gaps and m_axis backpressure, host frame ends at every offset from -32 to 32 core cycles of each port's frame
+             starts, the start's own cycle included. Then a 20-cycle core reset with a host frame offered in it:
+             ``s_axis_tready`` low in every cycle in reset, the frame taken after it and delivered, and a write in the first
+             cycle after. ``top_ingress_egress_stall`` (R3, DR-36) the worst mix for the decision pipeline with the host holding
+             ``m_axis_tready`` low, LAN frames strict on the interlink in class 4 and host frames refused in its class 0, every
+             refusal counted by port and class, no overflow.
 Resets       A reset alone in mid-traffic, a write in the first cycle after (Reset): core (``top_reset_core``,
              ``top_reset_core_short``, DR-44), bus (``top_reset_bus``, DR-17), ports (``top_reset_lan_a``, ``top_reset_lan_b_short``,
              ``top_reset_interlink``, ``top_reset_interlink_short``, DR-7), a host frame open across a core or bus reset
@@ -856,6 +872,19 @@ without failing. Items marked (release) block the release.
 - ``top_seq_restart`` fails. It restarts a node while LAN B still carries
   earlier copies, outside the restart limit, and three late copies are
   delivered twice, uncounted, as the interface note states.
+- ``top_egress_drop_past_queues`` and ``top_ingress_link_drops`` fail. When
+  a LAN's link drops, or its port is reset, after short frames behind the
+  frame on the wire have left the queues, some of them are neither sent nor
+  counted in ``MIB_FLUSHED`` or ``MIB_TX_STOMPED``, where the counting rules
+  count every frame that a port admitted and then gave up. With a 1,500-byte
+  frame 1,440 bytes out and six 60-byte frames behind it, 3 of 20 frames
+  that LAN A did not send went uncounted after a link fault and 4 of 21 after
+  a port reset. ``top_ingress_link_drops`` meets it once, on LAN A.
+- The ingress tests see the record queue and the hold of the host channel
+  only through the host's frame rate, which ``top_ingress_egress_stall``
+  reports and does not check. Their order check leaves out LAN frames whose
+  two copies end less than 600 ns apart, because either copy may then be
+  delivered.
 - Nodes learned in the tick of a node eviction, or relearned after an
   uncorrectable entry, deliver second copies, counted as drop evictions as the
   invariant allows, because the box keeps no evicted address.
