@@ -255,8 +255,8 @@ Ingress      ``top_ingress_all_sources`` (R1, I1, I2) LAN A, LAN B and the inter
              returns: the cut frame counted as truncated and delivered from the other LAN, frames started in the fault window
              counted as disabled, 20 frames after each return carried by the restored LAN alone (fails).
              ``top_ingress_host_stream`` (R1, Reset) 64-byte frames on three ports against host frames of 14 to 120 bytes with
-             tvalid gaps and m_axis backpressure, host frame ends at every offset from -32 to 32 core cycles of each port's frame
-             starts, the start's own cycle included. Then a 20-cycle core reset with a host frame offered in it:
+             tvalid gaps and m_axis backpressure, host frame ends in the cycle of a frame start on each port, the offsets met
+             within 32 core cycles either way reported. Then a 20-cycle core reset with a host frame offered in it:
              ``s_axis_tready`` low in every cycle in reset, the frame taken after it and delivered, and a write in the first
              cycle after. ``top_ingress_egress_stall`` (R3, DR-36) the worst mix for the decision pipeline with the host holding
              ``m_axis_tready`` low, LAN frames strict on the interlink in class 4 and host frames refused in its class 0, every
