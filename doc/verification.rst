@@ -879,7 +879,8 @@ without failing. Items marked (release) block the release.
   count every frame that a port admitted and then gave up. With a 1,500-byte
   frame 1,440 bytes out and six 60-byte frames behind it, 3 of 20 frames
   that LAN A did not send went uncounted after a link fault and 4 of 21 after
-  a port reset. ``top_ingress_link_drops`` meets it once, on LAN A.
+  a port reset. ``top_ingress_link_drops`` meets it once, on LAN A, with the
+  seed of its list line, and passed with seeds 1 and 2.
 - The ingress tests see the record queue and the hold of the host channel
   only through the host's frame rate, which ``top_ingress_egress_stall``
   reports and does not check. Their order check leaves out LAN frames whose
