@@ -280,6 +280,8 @@ module bnl_tb;
   bit measure_latency = 0;
   bit track_pairs = 0;
   realtime copy_end[2][logic [63:0]];  // last word of each LAN copy
+  bit order_checks = 0;
+  realtime kept_copy_end[2][logic [63:0]];  // last word of each LAN copy its MAC keeps
   realtime watched[logic [63:0]];  // interlink arrival of frames a test follows
   int required_evictions_zero = 0;
   bit record_lan_a = 0;
@@ -330,6 +332,9 @@ module bnl_tb;
       end
       if (measure_latency) latency_start[key_of_lan(item.data)] = item.end_time;
       if (track_pairs) copy_end[0][key_of_lan(item.data)] = item.end_time;
+      if (order_checks && kept_by_mac(item)) begin
+        kept_copy_end[0][key_of_lan(item.data)] = item.end_time;
+      end
     end
   end
 
@@ -340,6 +345,9 @@ module bnl_tb;
         model.lan_in(1, item.data, item.code_error_at >= 0, item.tolerant, item.truncate_at >= 0);
       end
       if (track_pairs) copy_end[1][key_of_lan(item.data)] = item.end_time;
+      if (order_checks && kept_by_mac(item)) begin
+        kept_copy_end[1][key_of_lan(item.data)] = item.end_time;
+      end
     end
   end
 
@@ -425,6 +433,12 @@ module bnl_tb;
   // Egress pcaps hold what a receiver would keep.
   function automatic bit good_on_wire(xgmii_item item);
     return item.fcs_ok && item.preamble_ok && !item.code_error;
+  endfunction
+
+  // A copy that the MAC passes on: neither cut, nor broken by a control character, nor
+  // started while the receiver still signalled a fault.
+  function automatic bit kept_by_mac(xgmii_item item);
+    return item.truncate_at < 0 && item.code_error_at < 0 && !item.unmodelled;
   endfunction
 
   function automatic logic [63:0] key_of_lan(byte_q_t framed);
@@ -1508,6 +1522,7 @@ module bnl_tb;
   `include "bnl_tb_ring_load.svh"
   `include "bnl_tb_remote_sup.svh"
   `include "bnl_tb_after_reset.svh"
+  `include "bnl_tb_ingress.svh"
 
   // TEST DISPATCH
   // A task is copied into the process that calls it, at every call, and the
@@ -1700,6 +1715,7 @@ module bnl_tb;
     case (test_name)
       "top_egress_link_drop": remote_fault = 0;
       "top_egress_remote_fault": remote_fault = 1;
+      "top_egress_drop_past_queues": test_egress_drop_past_queues();
       "top_oversubscribed": test_oversubscribed();
       "top_skew_evict": test_skew_evict();
       "top_worst_rate": test_worst_rate();
@@ -1803,7 +1819,7 @@ module bnl_tb;
     end_group();
   end
 
-  // TABLE ACCESS, TAGS AND LOSSES
+  // TABLE ACCESS, TAGS, LOSSES AND INGRESS CONTENTION
   initial begin
     test_groups++;
     start_group();
@@ -1812,6 +1828,10 @@ module bnl_tb;
       "top_trailer_tags": test_trailer_tags();
       "top_both_lose": test_both_lose();
       "top_host_phase": test_host_phase();
+      "top_ingress_all_sources": test_ingress_all_sources();
+      "top_ingress_link_drops": test_ingress_link_drops();
+      "top_ingress_host_stream": test_ingress_host_stream();
+      "top_ingress_egress_stall": test_ingress_egress_stall();
       default: groups_passed++;
     endcase
     end_group();
