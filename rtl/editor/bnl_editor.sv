@@ -13,6 +13,8 @@ module bnl_editor
     bnl_event_if.unit events
 );
 
+  logic [NumPorts-1:0] given_up;
+
   // XGMII PORTS
   for (genvar p = 0; p < NumXgmii; p++) begin : g_port
     bnl_editor_port #(
@@ -35,7 +37,8 @@ module bnl_editor
         .rd_desc      (rd[p].desc),
         .tx_valid     (port_tx[p].valid),
         .tx_ready     (port_tx[p].ready),
-        .tx_word      (port_tx[p].word)
+        .tx_word      (port_tx[p].word),
+        .given_up     (given_up[p])
     );
   end
 
@@ -61,11 +64,18 @@ module bnl_editor
       .rd_desc      (rd[PORT_HOST].desc),
       .tx_valid     (host_tx.valid),
       .tx_ready     (host_tx.ready),
-      .tx_word      (host_tx.word)
+      .tx_word      (host_tx.word),
+      .given_up     (given_up[PORT_HOST])
   );
 
   // EVENTS
-  assign events.inc = '0;
+  always_comb begin
+    events.inc = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      events.inc[p*MibPerPort+int'(MIB_FLUSHED)] = given_up[p];
+    end
+  end
+
   assign events.irq = '0;
 
 endmodule

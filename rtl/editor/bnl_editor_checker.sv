@@ -12,7 +12,9 @@ module bnl_editor_checker
     input logic      rd_ready,
     input logic      tx_valid,
     input logic      tx_ready,
-    input tx_word_t  tx_word
+    input tx_word_t  tx_word,
+    input logic      last_in,
+    input logic      held_full
 );
 
   logic checks_on;
@@ -139,5 +141,9 @@ module bnl_editor_checker
       tx_fire && tx_word.last && !tx_word.error |->
       (tx_word.first ? int'(tx_word.bytes) : frame_bytes + int'(tx_word.bytes)) >= min_out_bytes)
   else $error("port %0d: frame shorter than %0d bytes", PortIndex, min_out_bytes);
+
+  a_held_room :
+  assert property (@(posedge clk) disable iff (rst || !checks_on) last_in |-> !held_full)
+  else $error("port %0d: count of frame ends held is full", PortIndex);
 
 endmodule

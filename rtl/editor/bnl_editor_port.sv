@@ -28,11 +28,16 @@ module bnl_editor_port
     // TO THE PORT
     output logic     tx_valid,
     input  logic     tx_ready,
-    output tx_word_t tx_word
+    output tx_word_t tx_word,
+
+    // FRAMES GIVEN UP
+    output logic given_up
 );
 
   localparam int InWordW = $bits(in_word_t);
   localparam int TxWordW = $bits(tx_word_t);
+  localparam int HeldW = 4;  // frame ends in the context, fewer than its words
+  localparam int GivenUpW = HeldW + 1;
 
   // LINK STATE
   // The link is registered before it fans out to every stage. The reader
@@ -208,15 +213,19 @@ module bnl_editor_port
   // A frame cut by a link loss is closed by one error word while the link
   // stays down. If the link returns first, the port was reset and has
   // dropped the frame itself, so the closing word is withdrawn.
-  logic     open;
-  logic     closing;
-  tx_word_t close_word;
+  logic                 open;
+  logic                 closing;
+  logic                 close_counted;
+  logic                 withdrawn;
+  tx_word_t             close_word;
+  logic     [HeldW-1:0] frames_held;
 
   always_comb begin
     close_word = '0;
     close_word.bytes = BytesW'(1);
     close_word.last = 1'b1;
     close_word.error = 1'b1;
+    close_word.counted = close_counted;
     close_word.src = port_e'(PortIndex);
   end
 
@@ -224,19 +233,64 @@ module bnl_editor_port
     if (rst) begin
       open <= 1'b0;
       closing <= 1'b0;
+      close_counted <= 1'b0;
     end else begin
       if (tx_valid && tx_ready) open <= !tx_word.last;
       if (closing) begin
         if (tx_ready || usable) closing <= 1'b0;
       end else if (flush && open) begin
         closing <= 1'b1;
+        close_counted <= frames_held == '0;
         open <= 1'b0;
       end
     end
   end
 
+  assign withdrawn = closing && usable;
   assign tx_valid = !rst && (closing ? flush : (queued_valid && !flush));
   assign tx_word = closing ? close_word : queued;
   assign queued_ready = tx_ready && !closing && !flush;
+
+  // FRAMES HELD
+  // The reader counts a frame as sent once its last word is taken with the link good, so
+  // a frame whose last word is inside the context when the link drops is counted here. A
+  // word with the error flag ends its frame here, as in the sequencer.
+  // The open frame goes on with its closing word, which tells the port whether it was
+  // counted, and is counted here only if that word is withdrawn.
+  logic                last_in;
+  logic                last_out;
+  logic [GivenUpW-1:0] flushed;
+  logic [GivenUpW-1:0] given_up_pending;
+
+  assign last_in  = rd_valid && rd_ready && (rd_last || rd_error) && link_up && !flush;
+  assign last_out = tx_valid && tx_ready && tx_word.last && !closing;
+
+  always_comb begin
+    flushed = '0;
+    if (flush) begin
+      flushed = GivenUpW'(frames_held) - GivenUpW'(open && frames_held != '0);
+    end
+    if (withdrawn && !close_counted) begin
+      flushed = flushed + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || flush) begin
+      frames_held <= '0;
+    end else begin
+      frames_held <= frames_held + HeldW'(last_in) - HeldW'(last_out);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      given_up_pending <= '0;
+    end else begin
+      given_up_pending <= given_up_pending + flushed - GivenUpW'(given_up_pending != '0);
+    end
+  end
+
+  assign given_up = given_up_pending != '0;
 
 endmodule

@@ -166,6 +166,7 @@ module bnl_editor_ptp
       out_word.first <= pass ? in_word.word.first : emit_word.first;
       out_word.last <= pass ? in_word.word.last : emit_word.last;
       out_word.error <= pass ? in_word.word.error : emit_word.error;
+      out_word.counted <= 1'b0;
       out_word.ptp_update <= pass && in_word.word.first && in_plan.ptp_update;
       out_word.corr_offset <= in_plan.corr_offset;
       out_word.ref_cycle <= in_plan.ref_cycle;

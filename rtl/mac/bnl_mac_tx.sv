@@ -245,10 +245,16 @@ module bnl_mac_tx
   end
 
   // FRONT STATE UPDATE
-  logic                 frame_stat_valid;
-  mac_stat_t            frame_stat;
-  logic      [LenW-1:0] discard_bytes;
-  logic                 discard_counted;  // the frame was already counted when it was cut
+  logic                     frame_stat_valid;
+  mac_stat_t                frame_stat;
+  logic          [LenW-1:0] discard_bytes;
+  logic                     discard_cut;  // the frame was cut on the wire, its record waits
+  logic                     end_counted;  // the last word taken closes a frame the core counted
+  logic                     sent_counted;
+  frame_status_e            sent_status;
+
+  assign sent_counted = state == TX_DATA ? head.counted : end_counted;
+  assign sent_status  = !slot.stomp ? FRAME_GOOD : sent_counted ? FRAME_TRUNCATED : FRAME_STOMPED;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -266,7 +272,8 @@ module bnl_mac_tx
       frame_cast       <= CAST_UNICAST;
       frame_stat_valid <= 1'b0;
       discard_bytes    <= '0;
-      discard_counted  <= 1'b0;
+      discard_cut      <= 1'b0;
+      end_counted      <= 1'b0;
     end else begin
       frame_stat_valid <= 1'b0;
 
@@ -291,30 +298,28 @@ module bnl_mac_tx
             end
           end else begin
             late <= 1'b1;
-            if (head_valid && head.first && (!link_ok || !enable)) begin
-              state           <= TX_DISCARD;
-              discard_bytes   <= '0;
-              discard_counted <= 1'b0;
-            end else if (head_valid && !head.first) begin
-              state           <= TX_DISCARD;
-              discard_bytes   <= '0;
-              discard_counted <= 1'b1;
+            if (head_valid && (!head.first || !link_ok || !enable)) begin
+              state         <= TX_DISCARD;
+              discard_bytes <= '0;
+              discard_cut   <= 1'b0;
             end
           end
         end
         TX_DATA, TX_PAD: begin
           if (slot.kind == SLOT_TAIL) begin
             // Underrun, link failure or a core-side reset in mid-frame. A frame cut by a
-            // reset is not counted, because the counters are being cleared.
+            // reset is not counted, because the counters are being cleared. A frame cut
+            // before its last word was taken is recorded when that word is discarded,
+            // because only that word tells whether the core has counted the frame.
             {gap_slots, next_shift, next_deficit} <= gap_abort;
-            frame_stat_valid <= fifo_active;
+            frame_stat_valid <= fifo_active && state == TX_PAD;
             frame_stat <= '{
                 tx: 1'b1,
-                status: FRAME_STOMPED,
+                status: end_counted ? FRAME_TRUNCATED : FRAME_STOMPED,
                 cast: frame_cast,
                 length: frame_bytes + LenW'(FcsBytes)
             };
-            discard_counted <= 1'b1;
+            discard_cut <= 1'b1;
             discard_bytes <= '0;
             state <= state == TX_DATA && fifo_active ? TX_DISCARD : TX_GAP;
           end else begin
@@ -322,12 +327,13 @@ module bnl_mac_tx
             frame_bytes <= frame_bytes + LenW'(slot.bytes);
             if (state == TX_DATA && head.last) begin
               frame_stomp <= head.error;
+              end_counted <= head.counted;
             end
             if (slot.last) begin
               frame_stat_valid <= 1'b1;
               frame_stat <= '{
                   tx: 1'b1,
-                  status: slot.stomp ? FRAME_STOMPED : FRAME_GOOD,
+                  status: sent_status,
                   cast: frame_cast,
                   length: padded_total + LenW'(FcsBytes)
               };
@@ -354,7 +360,10 @@ module bnl_mac_tx
             discard_bytes <= discard_bytes + LenW'(head.bytes);
             if (head.last) begin
               state <= TX_GAP;
-              if (!discard_counted) begin
+              if (discard_cut) begin
+                frame_stat_valid  <= 1'b1;
+                frame_stat.status <= head.counted ? FRAME_TRUNCATED : FRAME_STOMPED;
+              end else if (!head.counted) begin
                 frame_stat_valid <= 1'b1;
                 frame_stat <= '{
                     tx: 1'b1,

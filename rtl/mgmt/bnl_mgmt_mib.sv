@@ -144,6 +144,7 @@ module bnl_mgmt_mib
             tx_octets[p] = stat_q[p].length;
           end
           FRAME_STOMPED, FRAME_TRUNCATED: local_inc[port_counter(p, MIB_TX_STOMPED)] = 1'b1;
+          FRAME_DISABLED: local_inc[port_counter(p, MIB_FLUSHED)] = 1'b1;
           default: ;
         endcase
       end

@@ -185,6 +185,7 @@ package bnl_pkg;
     logic first;
     logic last;
     logic error;  // on the last word: stomp the FCS or flag tuser
+    logic counted;  // on a closing word: the frame was counted as given up before it
     logic ptp_update;  // on the first word
     logic [LenW-1:0] corr_offset;  // byte offset of correctionField
     logic [PortCycleW-1:0] ref_cycle;  // C_ref matched to the editor's T_ref

@@ -171,6 +171,8 @@ module bnl_port
   mac_stat_t                  stat_push_record;
   logic                       stat_push_ready;
   logic                       stat_core_active;
+  logic                       stat_pop_valid;
+  mac_stat_t                  stat_pop_record;
   /* verilator lint_off UNUSEDSIGNAL */  // records are dropped, never split, when full
   logic      [StatSpaceW-1:0] stat_space;
   logic      [StatSpaceW-1:0] stat_core_count;
@@ -192,12 +194,50 @@ module bnl_port
       .wr_active(stat_port_active),
       .rd_clk   (clk_core),
       .rd_rst   (rst_core),
-      .rd_valid (stat.valid),
-      .rd_data  (stat.stat),
+      .rd_valid (stat_pop_valid),
+      .rd_data  (stat_pop_record),
       .rd_ready (1'b1),
       .rd_count (stat_core_count),
       .rd_active(stat_core_active)
   );
+
+  // FRAMES LOST TO A PORT RESET
+  // The MAC makes one transmit record for each frame that ends in a word of the core's
+  // own, and a port reset loses the frames that have not had theirs. Once the statistics
+  // FIFO falls inactive on this side, every record written a port cycle or more before
+  // the reset has crossed, so the frames still owed then are taken as lost. Each is
+  // reported as a discarded frame in a cycle without a record from the FIFO.
+  localparam int OwedW = TxSpaceW + 1;
+  localparam mac_stat_t LostRecord = '{
+      tx: 1'b1,
+      status: FRAME_DISABLED,
+      cast: CAST_UNICAST,
+      length: '0
+  };
+
+  logic             handed;
+  logic             recorded;
+  logic [OwedW-1:0] owed;
+  logic [OwedW-1:0] lost;
+  logic             lost_sent;
+
+  assign handed = tx.valid && tx.ready && tx.word.last && !tx.word.counted;
+  assign recorded = stat_pop_valid && stat_pop_record.tx && (stat_pop_record.status == FRAME_GOOD
+      || stat_pop_record.status == FRAME_STOMPED || stat_pop_record.status == FRAME_DISABLED);
+  assign lost_sent = lost != '0 && !stat_pop_valid;
+
+  always_ff @(posedge clk_core) begin
+    if (rst_core) begin
+      owed <= '0;
+      lost <= '0;
+    end else begin
+      owed <= stat_core_active ? owed + OwedW'(handed) - OwedW'(recorded) : '0;
+      lost <= lost + (stat_core_active ? '0 : owed) - OwedW'(lost_sent);
+    end
+  end
+
+  assign stat.valid = stat_pop_valid || lost != '0;
+  assign stat.stat  = stat_pop_valid ? stat_pop_record : LostRecord;
 
   // MAC
   logic port_link_up;

@@ -7,5 +7,9 @@ bind bnl_port bnl_port_checker u_checker (
     .rx_ready  (rx.ready),
     .rx_word   (rx.word),
     .tx_valid  (tx.valid),
-    .tx_ready  (tx.ready)
+    .tx_ready  (tx.ready),
+    .handed    (handed),
+    .recorded  (recorded),
+    .owed_empty(owed == '0),
+    .owed_full (owed == '1)
 );

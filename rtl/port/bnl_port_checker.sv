@@ -9,7 +9,11 @@ module bnl_port_checker
     input logic     rx_ready,
     input rx_word_t rx_word,
     input logic     tx_valid,
-    input logic     tx_ready
+    input logic     tx_ready,
+    input logic     handed,
+    input logic     recorded,
+    input logic     owed_empty,
+    input logic     owed_full
 );
 
   logic checks_on;
@@ -40,6 +44,20 @@ module bnl_port_checker
   a_nothing_in_reset :
   assert property (@(posedge clk_core) disable iff (!checks_on)
       rst_core ##1 rst_core |-> !rx_valid && !tx_ready);
+
+  // FRAMES OWED A RECORD
+  a_record_owed :
+  assert property (@(posedge clk_core) disable iff (rst_core || !checks_on)
+      recorded |-> !owed_empty || handed)
+  else $error("transmit record of a frame the core did not hand over");
+
+  a_owed_room :
+  assert property (@(posedge clk_core) disable iff (rst_core || !checks_on)
+      handed |-> !owed_full || recorded)
+  else $error("count of frames owed a record is full");
+
+  c_frames_lost :
+  cover property (@(posedge clk_core) disable iff (!checks_on) !owed_empty && !port_ready);
 
   c_tx_taken_first_cycle :
   cover property (@(posedge clk_core) disable iff (!checks_on)
