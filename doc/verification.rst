@@ -241,9 +241,10 @@ Load         ``top_worst_rate`` (DR-21, DR-53) a DAN, a SAN and the host at line
              delivered once. ``top_oversubscribed`` (R3, DR-54) counted losses from the lowest class. ``top_round_robin`` (R1)
              weights 1 and 3. ``top_commit_threshold`` (R3) a threshold far below its backlog.
 Ports        ``top_egress_link_drop``, ``top_egress_remote_fault`` (R4, DR-23) a local or remote fault in mid-frame, stomped FCS
-             within 16 port cycles. ``top_egress_drop_past_queues`` (R4) a link fault and then a port reset on LAN A near the end
-             of a long frame with short frames behind it, each frame sent or counted (fails). A port disabled in mid-frame, that
-             frame whole, the rest flushed (DR-40): LAN A
+             within 16 port cycles. ``top_egress_drop_past_queues`` (R4) a local fault, a port reset, a remote fault and a disable
+             on LAN A in a long frame with short frames behind it that have left the queues, each frame sent or counted, and
+             counted once after a port reset or a disable. A port disabled in mid-frame, that frame whole, the rest flushed
+             (DR-40): LAN A
              (``top_port_disable_lan``), LAN B (``top_port_disable_lan_b``), the interlink (``top_port_disable_interlink``), frames
              for both LANs (``top_port_disable_lan_shared``), two commits back to back (``top_port_disable_brief``).
              ``top_port_disable_receive`` (DR-32) on receive. ``top_port_disable_host`` (DR-33) the host port in mid-packet.
@@ -253,7 +254,7 @@ Ingress      ``top_ingress_all_sources`` (R1, I1, I2) LAN A, LAN B and the inter
              numbers stepping by its frames and supervision frames, every supervision frame on both LANs.
              ``top_ingress_link_drops`` (R4, T2) the same load while the link of LAN A and then of LAN B drops in mid-frame and
              returns: the cut frame counted as truncated and delivered from the other LAN, frames started in the fault window
-             counted as disabled, 20 frames after each return carried by the restored LAN alone (fails).
+             counted as disabled, 20 frames after each return carried by the restored LAN alone.
              ``top_ingress_host_stream`` (R1, Reset) 64-byte frames on three ports against host frames of 14 to 120 bytes with
              tvalid gaps and m_axis backpressure, host frame ends in the cycle of a frame start on each port, the offsets met
              within 32 core cycles either way reported. Then a 20-cycle core reset with a host frame offered in it:
@@ -872,15 +873,6 @@ without failing. Items marked (release) block the release.
 - ``top_seq_restart`` fails. It restarts a node while LAN B still carries
   earlier copies, outside the restart limit, and three late copies are
   delivered twice, uncounted, as the interface note states.
-- ``top_egress_drop_past_queues`` and ``top_ingress_link_drops`` fail. When
-  a LAN's link drops, or its port is reset, after short frames behind the
-  frame on the wire have left the queues, some of them are neither sent nor
-  counted in ``MIB_FLUSHED`` or ``MIB_TX_STOMPED``, where the counting rules
-  count every frame that a port admitted and then gave up. With a 1,500-byte
-  frame 1,440 bytes out and six 60-byte frames behind it, 3 of 20 frames
-  that LAN A did not send went uncounted after a link fault and 4 of 21 after
-  a port reset. ``top_ingress_link_drops`` meets it once, on LAN A, with the
-  seed of its list line, and passed with seeds 1 and 2.
 - The ingress tests see the record queue and the hold of the host channel
   only through the host's frame rate, which ``top_ingress_egress_stall``
   reports and does not check. Their order check leaves out LAN frames whose

@@ -252,16 +252,24 @@ task automatic test_egress_link_drop(bit remote_fault);
   end
 endtask
 
-// FRAMES PAST THE QUEUES AT A LINK DROP OR PORT RESET
+// FRAMES PAST THE QUEUES AT A LINK DROP, PORT RESET OR DISABLE
 // LAN A's queue holds host frames for it alone, each 1,500-byte frame followed by six
-// 60-byte ones. LAN A then loses its link, or its port is reset, when the second long frame
-// is 1,440 bytes out, so the short frames behind it have left the queue for the reader, the
-// editor and the transmit path. Every frame given must be sent whole or be counted in
-// MIB_FLUSHED or MIB_TX_STOMPED, and the frame cut on the wire may be counted in both.
-task automatic egress_drop_case(string what, bit port_reset);
+// 60-byte ones. LAN A then loses its link, is reset or is disabled when the second long
+// frame is cut_bytes out, so the short frames behind it have left the queue for the reader,
+// the editor and the transmit path. Every frame given must be sent whole or be counted in
+// MIB_FLUSHED or MIB_TX_STOMPED. Only a frame cut on the wire by a link fault before its
+// last word reached the editor is counted in both, so a port reset or a disable counts
+// each frame not sent exactly once.
+typedef enum int {
+  DROP_LOCAL_FAULT,
+  DROP_REMOTE_FAULT,
+  DROP_PORT_RESET,
+  DROP_DISABLE
+} drop_cause_e;
+
+task automatic egress_drop_case(string what, drop_cause_e cause, int cut_bytes);
   localparam int Groups = 4;
   localparam int ShortFrames = 6;
-  localparam int CutBytes = 1440;
   int given;
   int missing_before;
   int missing;
@@ -270,6 +278,7 @@ task automatic egress_drop_case(string what, bit port_reset);
   longint unsigned stomped[2];
   longint unsigned refused[2];
   longint counted;
+  longint twice;
 
   read_port_mib(0, MIB_FLUSHED, flushed[0]);
   read_port_mib(0, MIB_TX_STOMPED, stomped[0]);
@@ -287,18 +296,32 @@ task automatic egress_drop_case(string what, bit port_reset);
   end
   while (!host_in.idle()) @(posedge clk_core);
   while (!(lan_a_out.frames_seen >= seen_before + longint'(ShortFrames + 1) &&
-           lan_a_out.bytes_in_frame() >= CutBytes)) begin
+           lan_a_out.bytes_in_frame() >= cut_bytes)) begin
     @(posedge lan_a_clk);
   end
 
-  step({what, " on LAN A near the end of a long frame"});
-  if (port_reset) begin
-    pulse_reset("lan_a", 20);
-  end else begin
-    lan_a_in.link_fault = 1;
-    port_cycles(300);
-    lan_a_in.link_fault = 0;
-  end
+  step({what, " on LAN A in a long frame"});
+  unique case (cause)
+    DROP_LOCAL_FAULT: begin
+      lan_a_in.link_fault = 1;
+      port_cycles(300);
+      lan_a_in.link_fault = 0;
+    end
+    DROP_REMOTE_FAULT: begin
+      force lan_a_rxd = {2{RemoteFaultColumn}};
+      force lan_a_rxc = 8'h11;
+      port_cycles(300);
+      release lan_a_rxd;
+      release lan_a_rxc;
+    end
+    DROP_PORT_RESET: pulse_reset("lan_a", 20);
+    DROP_DISABLE: begin
+      set_port_enable(4'b1110);
+      port_cycles(300);
+      set_port_enable(4'b1111);
+    end
+    default: ;
+  endcase
   wait_usable(4'hF);
   port_cycles(100);
   drain();
@@ -308,20 +331,28 @@ task automatic egress_drop_case(string what, bit port_reset);
   read_admit_drops(0, refused[1]);
   missing = port_missing(0) - missing_before;
   counted = longint'(flushed[1] - flushed[0] + stomped[1] - stomped[0] + refused[1] - refused[0]);
+  twice = counted - longint'(missing);
   $display("BNL_INFO %s: %0d frames given, %0d not sent, %0d flushed, %0d stomped, %0d refused",
            what, given, missing, flushed[1] - flushed[0], stomped[1] - stomped[0],
            refused[1] - refused[0]);
   if (missing == 0) tb_fail({what, ": every frame was sent, so nothing was cut"});
-  if (counted < longint'(missing) || counted > longint'(missing) + 1) begin
+  if (stomped[1] - stomped[0] > 1) tb_fail({what, ": more than one frame stomped"});
+  if (twice < 0 || twice > 1 || (twice == 1 && stomped[1] == stomped[0])) begin
     tb_fail($sformatf("%s: LAN A did not send %0d frames and counted %0d", what, missing, counted));
   end
+  if ((cause == DROP_PORT_RESET || cause == DROP_DISABLE) && twice != 0) begin
+    tb_fail($sformatf("%s: a frame not sent was counted twice", what));
+  end
+  if (cause == DROP_DISABLE && stomped[1] != stomped[0]) tb_fail({what, ": a frame was stomped"});
 endtask
 
 task automatic test_egress_drop_past_queues();
   model.lossy[0] = 1;
   model.bad_frames_ok[0] = 1;
-  egress_drop_case("link fault", 0);
-  egress_drop_case("port reset", 1);
+  egress_drop_case("link fault", DROP_LOCAL_FAULT, 1440);
+  egress_drop_case("port reset", DROP_PORT_RESET, 1440);
+  egress_drop_case("remote fault", DROP_REMOTE_FAULT, 1000);
+  egress_drop_case("port disable", DROP_DISABLE, 1440);
 
   step("LAN A after the cases");
   for (int i = 0; i < 20; i++) push_host(new_frame(san_mac(191), random_length(60, 1500)), 4'b0001);
