@@ -541,14 +541,33 @@ A word read with the error flag is taken as the frame's last input word. An
 error in a trailer word that the editor removes still marks the frame's last
 output word as errored. When the link is lost while a frame is open, the
 editor closes it with a one-byte word that carries the last and error flags.
+That word also carries a counted flag when the frame's last word had not
+reached the editor, because the reader has then counted the frame as given
+up. The editor counts in ``MIB_FLUSHED`` every other frame whose last word it
+holds when the link is lost, and the open frame if its closing word is
+withdrawn.
 
 The MAC transmitter starts a frame once four words are buffered or the
 frame's last word is in its prefetch. The error flag, a link failure and an
-underrun all end a frame as ``FRAME_STOMPED``. Frames thrown away while the
-link is down or the port is disabled give a ``FRAME_DISABLED`` record with
-the transmit bit set. The wire goes idle from the cycle after the first
-reset edge. The gap is kept by deficit idle counting, so over *N*
-back-to-back frames it averages at least 12 - 3/*N* bytes.
+underrun all end a frame as ``FRAME_STOMPED``. A frame cut before its last
+word was taken is recorded when that word is discarded, and a frame whose
+last word is a counted closing word is recorded as ``FRAME_TRUNCATED``, which
+also counts in ``MIB_TX_STOMPED``. Frames thrown away whole while the link is
+down or the port is disabled give a ``FRAME_DISABLED`` record with the
+transmit bit set, counted in ``MIB_FLUSHED``, unless they end in a counted
+closing word. The wire goes idle from the cycle after the first reset edge.
+The gap is kept by deficit idle counting, so over *N* back-to-back frames it
+averages at least 12 - 3/*N* bytes.
+
+A port reset loses the frames in the transmit FIFO and the MAC together with
+their records. The core side of each port counts the frames handed to it
+that end in a word of their own and have had no transmit record. Once the
+statistics FIFO is inactive on the core side, every record written a port
+cycle or more before the reset has crossed, so the frames still owed are
+taken as lost. A record written later can be lost with the FIFO, which
+leaves its frame counted as flushed. The port reports
+each of them as a ``FRAME_DISABLED`` transmit record in a cycle without a
+record from the FIFO.
 
 Time and PTP
 ------------

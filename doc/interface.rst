@@ -1955,7 +1955,15 @@ here. Their exact scope, where the list leaves a choice, is as follows.
   gave up: flushed on link down or disable, cut by a port reset or a link
   drop before its last word reached the editor, dropped by the reader as a
   poisoned handle or as a prefetched handle on link down, or emptied by a
-  next-pointer recovery.
+  next-pointer recovery. It also counts the frames that had left the queues
+  and are dropped whole in the editor or the port's transmit path on link
+  down, disable or port reset.
+- Outside a core reset, a frame that a port admitted and did not send whole
+  is counted once, in ``MIB_FLUSHED`` or ``MIB_TX_STOMPED``. Only a frame cut
+  on the wire by a link fault before its last word reached the editor is
+  counted in both.
+  A frame that a port reset meets within five port cycles of its last
+  column on the wire is counted in ``MIB_TX_FRAMES`` or in ``MIB_FLUSHED``.
 - ``MIB_ADMIT_DROP_CLASS0`` + *c* counts refusals because the port's link is
   down or the port is recovering from an uncorrectable next pointer, as well
   as refusals for want of room. A LAN copy discarded as a duplicate is not an
