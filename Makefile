@@ -225,8 +225,8 @@ synth-check:
 PNR_KEPT_MODULES := bnl_port bnl_tsu bnl_ingress bnl_bufmgr bnl_decide bnl_hash_table bnl_fwd \
   bnl_editor bnl_sup bnl_mgmt
 PNR_TOP_APART := bnl_port,bnl_tsu,bnl_ingress,bnl_bufmgr,bnl_decide,bnl_fwd,bnl_editor,bnl_sup,bnl_mgmt
-PNR_UNITS ?= top:bnl_top:$(PNR_TOP_APART) tsu:bnl_tsu sup:bnl_sup ingress:bnl_ingress port_lan:bnl_port__30a1cd59 \
-  port_interlink:bnl_port__2878cced editor:bnl_editor mgmt:bnl_mgmt \
+PNR_UNITS ?= top:bnl_top:$(PNR_TOP_APART) tsu:bnl_tsu sup:bnl_sup ingress:bnl_ingress port_lan:bnl_port__601e9316 \
+  port_interlink:bnl_port__a11cab5d editor:bnl_editor mgmt:bnl_mgmt \
   drop_table:bnl_hash_table__767cb4bf bufmgr:bnl_bufmgr fwd:bnl_fwd \
   node_table:bnl_hash_table__9a0b3a11 decide:bnl_decide:bnl_hash_table
 PNR_FULL_UNITS ?= proxy_table_full:bnl_hash_table__3031a82d
@@ -253,8 +253,8 @@ pnr:
 # unit as one, compared at their pins.
 EQ_PNR_DIR ?= build/pnr
 EQ_UNITS ?= top:bnl_top::$(PNR_TOP_APART) tsu:bnl_tsu sup:bnl_sup ingress:bnl_ingress \
-  port_lan:bnl_port__30a1cd59:PortIndex=0 port_lan:bnl_port__30a1cd59:PortIndex=1 \
-  port_interlink:bnl_port__2878cced:PortIndex=2 editor:bnl_editor mgmt:bnl_mgmt \
+  port_lan:bnl_port__601e9316:PortIndex=0 port_lan:bnl_port__601e9316:PortIndex=1 \
+  port_interlink:bnl_port__a11cab5d:PortIndex=2 editor:bnl_editor mgmt:bnl_mgmt \
   drop_table:bnl_hash_table__767cb4bf:Entries=1024,KeyW=72,PayloadW=3,WriteDelay=13,StaleKeyW=64,ReportDamaged=0 \
   bufmgr:bnl_bufmgr fwd:bnl_fwd \
   node_table:bnl_hash_table__9a0b3a11:Entries=256,KeyW=48,PayloadW=182,WriteDelay=11,StaleKeyW=0 \

@@ -720,10 +720,13 @@ placed on its table inputs after global route otherwise took one path to
 between two M5 tracks, which keeps the router's access vias off the register
 files' M4 power rails. The node table's layout swaps no pins and rebuilds no
 logic, which keeps its equivalence proof short. ``make pnr`` laid out every
-unit. The port, management and forwarding units were laid out again after
-their last RTL changes and the crossing limit, and the decision pipeline
-after its own, which left the other units and the tables' module names as
-they were. Cells exclude fill, tap and decap cells, and each slack gives the
+unit. The forwarding unit was laid out again after its last RTL change and
+the crossing limit, and the decision pipeline after its own. The port,
+editor and management units were laid out again after the transmit word
+gained its counted flag, which renamed the port modules in the netlist
+(``bnl_port__601e9316`` for the LANs and ``bnl_port__a11cab5d`` for the
+interlink). The top's own logic, whose nets from the editor to the ports
+are one bit wider, was not laid out again. Cells exclude fill, tap and decap cells, and each slack gives the
 worst and the total negative slack in picoseconds.
 
 Every crossing path between ``clk_core`` and ``port_clk`` is held to half a
@@ -737,17 +740,17 @@ checked by the report.
 ==========================  =========  =========  ==============  ===========
 Port unit (``make pnr``)    Corner     Direction  Worst arrival   Worst slack
 ==========================  =========  =========  ==============  ===========
-LAN A and B                 WC         to port    276.2 ps        592.1 ps
-LAN A and B                 WC         to core    290.8 ps        579.1 ps
-LAN A and B                 BC         to port    128.9 ps        741.3 ps
-LAN A and B                 BC         to core    141.5 ps        730.1 ps
-interlink                   WC         to port    273.8 ps        591.6 ps
-interlink                   WC         to core    283.7 ps        586.5 ps
-interlink                   BC         to port    127.5 ps        742.2 ps
-interlink                   BC         to core    137.9 ps        732.6 ps
+LAN A and B                 WC         to port    274.4 ps        594.3 ps
+LAN A and B                 WC         to core    302.9 ps        565.0 ps
+LAN A and B                 BC         to port    128.2 ps        742.6 ps
+LAN A and B                 BC         to core    146.4 ps        723.2 ps
+interlink                   WC         to port    275.9 ps        593.1 ps
+interlink                   WC         to core    293.2 ps        576.2 ps
+interlink                   BC         to port    128.0 ps        742.6 ps
+interlink                   BC         to core    141.5 ps        728.8 ps
 ==========================  =========  =========  ==============  ===========
 
-Each port unit has 132 crossing endpoints towards the port and 144 towards
+Each port unit has 133 crossing endpoints towards the port and 144 towards
 the core.
 
 =============================  =======  ======  ===========  ==========  ===========  ==========  ===  ======
@@ -756,10 +759,10 @@ Unit (``make pnr``)              Cells  Macros  WC setup     WC hold     BC setu
 ``bnl_tsu``                      2,348       0  124.2 / 0.0  25.4 / 0.0  600.4 / 0.0  29.2 / 0.0    0  pass
 ``bnl_sup``                      2,678       0  174.9 / 0.0  26.1 / 0.0  258.9 / 0.0  31.1 / 0.0    0  pass
 ``bnl_ingress``                 14,128       0  13.6 / 0.0   37.3 / 0.0  184.2 / 0.0  34.0 / 0.0    0  pass
-``bnl_port``, LAN A and B       23,278       0  579.1 / 0.0  26.9 / 0.0  730.1 / 0.0  24.6 / 0.0    0  pass
-``bnl_port``, interlink         23,224       0  586.5 / 0.0  22.9 / 0.0  732.6 / 0.0  25.5 / 0.0    0  pass
-``bnl_editor``                  36,519       0  122.3 / 0.0  49.9 / 0.0  235.4 / 0.0  22.2 / 0.0    0  pass
-``bnl_mgmt``                    38,106       2  75.0 / 0.0   40.2 / 0.0  213.7 / 0.0  17.1 / 0.0    0  pass
+``bnl_port``, LAN A and B       23,525       0  565.0 / 0.0  11.6 / 0.0  723.2 / 0.0  25.9 / 0.0    0  pass
+``bnl_port``, interlink         23,140       0  576.2 / 0.0  9.7 / 0.0   728.8 / 0.0  22.5 / 0.0    0  pass
+``bnl_editor``                  36,804       0  57.5 / 0.0   50.7 / 0.0  193.8 / 0.0  24.3 / 0.0    0  pass
+``bnl_mgmt``                    37,856       2  8.5 / 0.0    45.4 / 0.0  181.6 / 0.0  14.0 / 0.0    0  pass
 drop table, 1,024 entries       52,811       8  50.1 / 0.0   45.9 / 0.0  579.5 / 0.0  21.9 / 0.0    0  pass
 ``bnl_bufmgr``, 64 KiB          87,397       9  13.6 / 0.0   54.4 / 0.0  168.9 / 0.0  2.2 / 0.0     0  pass
 ``bnl_fwd``                     80,290       0  83.4 / 0.0   57.4 / 0.0  212.0 / 0.0  25.7 / 0.0    0  pass
@@ -768,8 +771,9 @@ proxy table, 512 entries        41,315       8  107.2 / 0.0  35.8 / 0.0  607.8 /
 ``bnl_decide``, no tables       42,593       6  52.6 / 0.0   36.2 / 0.0  218.2 / 0.0  6.0 / 0.0     0  pass
 =============================  =======  ======  ===========  ==========  ===========  ==========  ===  ======
 
-The thinnest margins are 13.6 ps of WC setup from a unit input to a unit
-output in the ingress unit (``port_rx[2].word[22]`` to ``port_rx[2].ready``)
+The thinnest margins are 8.5 ps of WC setup in the management unit, from
+its ``time_bus.now`` input to the counter snapshot sum, 13.6 ps from a unit
+input to a unit output in the ingress unit (``port_rx[2].word[22]`` to ``port_rx[2].ready``)
 and in the buffer manager (``wr.source[0]`` to ``wr.room[1]``), and 2.2 ps of
 BC hold in the buffer manager, into its 2048x39 macro. The decision
 pipeline's hold repair after clock tree synthesis stops at its buffer limit,
@@ -796,10 +800,10 @@ Unit (``make eq``)    Module and parameters                        Netlist SHA-2
 ``tsu``               ``bnl_tsu``                                  ``2f5930d61616``  pass        0 s
 ``sup``               ``bnl_sup``                                  ``60ed6ab39f20``  pass        1 s
 ``ingress``           ``bnl_ingress``                              ``875770409092``  pass        4 s
-``port_lan``          ``bnl_port``, PortIndex=0 and 1              ``25cc9caf4902``  pass        85 s
-``port_interlink``    ``bnl_port``, PortIndex=2                    ``81df6aeee140``  pass        25 s
-``editor``            ``bnl_editor``                               ``b493183a91f5``  pass        9 s
-``mgmt``              ``bnl_mgmt``                                 ``24d701b000ae``  pass        16 s
+``port_lan``          ``bnl_port``, PortIndex=0 and 1              ``d014bfdd570d``  pass        169 s
+``port_interlink``    ``bnl_port``, PortIndex=2                    ``7788554e6542``  pass        104 s
+``editor``            ``bnl_editor``                               ``4b9c52ce5f90``  pass        14 s
+``mgmt``              ``bnl_mgmt``                                 ``96198bc7998f``  pass        14 s
 ``drop_table``        ``bnl_hash_table__767cb4bf``, 1,024 entries  ``023e2a235d3b``  pass        12 s
 ``bufmgr``            ``bnl_bufmgr``                               ``57b3849ff0b4``  pass        14 s
 ``fwd``               ``bnl_fwd``                                  ``4cafa201b181``  pass        84 s
@@ -809,9 +813,9 @@ Unit (``make eq``)    Module and parameters                        Netlist SHA-2
 ``decide``, reset     the same, from two reset cycles              ``c7e98291d814``  no answer   1,374 s
 ====================  ===========================================  ================  ==========  =====
 
-Every unit passes from power-up. The port, management and forwarding units
-and the decision pipeline were laid out again after their last RTL changes
-and proved on those layouts. The other units' RTL is unchanged since the
+Every unit passes from power-up. The port, editor, management and
+forwarding units and the decision pipeline were laid out again after their
+last RTL changes and proved on those layouts. The other units' RTL is unchanged since the
 layouts above, which ``make pnr`` and ``make eq`` ran on.
 The decision pipeline's proof takes as hints the inner stages of a synthesis
 of the pipeline alone (``make eq-stages``, then ``make eq
