@@ -28,9 +28,11 @@ module bnl_ingress
   // level, so the records of short host frames cannot take the places that a
   // port's last line needs. The port FIFO bound rests on this rule.
 
-  // A word granted in cycle c appears on wr in cycle c + 3. The arbiter counts the
-  // words it has granted into each gather line, so room[s] only has to tell whether
-  // the line that the next word of s enters is free, as seen with the word on wr.
+  // A word taken from a source in cycle c can be granted in cycle c + 1 at the
+  // earliest, and a word granted in cycle c appears on wr in cycle c + 3. The
+  // arbiter counts the words it has granted into each gather line, so room[s] only
+  // has to tell whether the line that the next word of s enters is free, as seen
+  // with the word on wr.
 
   // SOURCE SIGNALS
   logic     [NumXgmii-1:0] port_valid;
@@ -43,6 +45,59 @@ module bnl_ingress
     assign port_rx[p].ready = port_ready[p];
   end
 
+  // INPUT SLOTS
+  // Every source enters through a slot, so no ready depends on an input of the
+  // unit. A port's slot is emptied while its link is down, where the arbiter
+  // would discard the words anyway. Words of a frame cut by the link loss then
+  // cannot join that frame when the link returns before its abort is granted.
+  logic     [NumXgmii-1:0] head_valid;
+  rx_word_t [NumXgmii-1:0] head_word;
+  logic     [NumXgmii-1:0] head_pop;
+  logic                    host_head_valid;
+  rx_word_t                host_head_word;
+  logic                    host_head_pop;
+  logic                    sup_head_valid;
+  rx_word_t                sup_head_word;
+  logic                    sup_head_pop;
+
+  for (genvar p = 0; p < NumXgmii; p++) begin : g_port_slot
+    bnl_ingress_slot u_slot (
+        .clk      (clk),
+        .rst      (rst),
+        .flush    (!link.good[p]),
+        .in_valid (port_valid[p]),
+        .in_word  (port_word[p]),
+        .in_ready (port_ready[p]),
+        .out_valid(head_valid[p]),
+        .out_word (head_word[p]),
+        .out_ready(head_pop[p])
+    );
+  end
+
+  bnl_ingress_slot u_host_slot (
+      .clk      (clk),
+      .rst      (rst),
+      .flush    (1'b0),
+      .in_valid (host_rx.valid),
+      .in_word  (host_rx.word),
+      .in_ready (host_rx.ready),
+      .out_valid(host_head_valid),
+      .out_word (host_head_word),
+      .out_ready(host_head_pop)
+  );
+
+  bnl_ingress_slot u_sup_slot (
+      .clk      (clk),
+      .rst      (rst),
+      .flush    (1'b0),
+      .in_valid (sup_rx.valid),
+      .in_word  (sup_rx.word),
+      .in_ready (sup_rx.ready),
+      .out_valid(sup_head_valid),
+      .out_word (sup_head_word),
+      .out_ready(sup_head_pop)
+  );
+
   // ARBITER
   logic                    time_start;
   logic     [NumXgmii-1:0] time_busy;
@@ -53,15 +108,15 @@ module bnl_ingress
   bnl_ingress_arb u_arb (
       .clk         (clk),
       .rst         (rst),
-      .port_valid  (port_valid),
-      .port_word   (port_word),
-      .port_ready  (port_ready),
-      .host_valid  (host_rx.valid),
-      .host_word   (host_rx.word),
-      .host_ready  (host_rx.ready),
-      .sup_valid   (sup_rx.valid),
-      .sup_word    (sup_rx.word),
-      .sup_ready   (sup_rx.ready),
+      .port_valid  (head_valid),
+      .port_word   (head_word),
+      .port_ready  (head_pop),
+      .host_valid  (host_head_valid),
+      .host_word   (host_head_word),
+      .host_ready  (host_head_pop),
+      .sup_valid   (sup_head_valid),
+      .sup_word    (sup_head_word),
+      .sup_ready   (sup_head_pop),
       .link_good   (link.good),
       .room        (wr.room),
       .records_high(wr.records_high),

@@ -35,3 +35,15 @@ bind bnl_ingress_arb bnl_ingress_arb_checker u_arb_checker (
     .host_grant     (host_grant),
     .records_high   (records_high)
 );
+
+bind bnl_ingress_slot bnl_ingress_slot_checker u_slot_checker (
+    .clk      (clk),
+    .rst      (rst),
+    .flush    (flush),
+    .in_valid (in_valid),
+    .in_word  (in_word),
+    .in_ready (in_ready),
+    .out_valid(out_valid),
+    .out_word (out_word),
+    .out_ready(out_ready)
+);
