@@ -52,6 +52,16 @@ module bnl_ingress_bound_formal
     if (first_cycle) assume (rst);
   end
 
+  // FRAME WORDS
+  // Every port frame has FrameWords full words, so a word follows from its
+  // position in the frame.
+  function automatic rx_word_t frame_word(input logic [WordW-1:0] position);
+    frame_word = '0;
+    frame_word.bytes = BytesW'(DataBytes);
+    frame_word.first = (position == '0);
+    frame_word.last = (position == WordW'(FrameWords - 1));
+  endfunction
+
   // PORT SOURCES
   // Each port writes good 64-byte frames at most at line rate: one word per
   // port cycle, and GapCycles idle port cycles after each last word. The FIFO
@@ -65,6 +75,9 @@ module bnl_ingress_bound_formal
   logic     [NumXgmii-1:0]              port_valid;
   rx_word_t [NumXgmii-1:0]              port_word;
   logic     [NumXgmii-1:0]              port_ready;
+  logic     [NumXgmii-1:0]              head_valid;
+  rx_word_t [NumXgmii-1:0]              head_word;
+  logic     [NumXgmii-1:0]              head_pop;
 
   // The credit is kept CreditGap above the port's real balance, so that a last
   // word can take its idle port cycles in advance.
@@ -108,15 +121,25 @@ module bnl_ingress_bound_formal
       end
     end
 
-    always_comb begin
-      port_word[p] = '0;
-      port_word[p].bytes = BytesW'(DataBytes);
-      port_word[p].first = (read_word[p] == '0);
-      port_word[p].last = (read_word[p] == WordW'(FrameWords - 1));
-    end
+    assign port_word[p] = frame_word(read_word[p]);
+
+    // the unit's input slot between the FIFO and the arbiter
+    bnl_ingress_slot u_slot (
+        .clk      (clk),
+        .rst      (rst),
+        .flush    (1'b0),
+        .in_valid (port_valid[p]),
+        .in_word  (port_word[p]),
+        .in_ready (port_ready[p]),
+        .out_valid(head_valid[p]),
+        .out_word (head_word[p]),
+        .out_ready(head_pop[p])
+    );
   end
 
   // DESIGN UNDER PROOF
+  // The host and supervision words enter the arbiter free, without their
+  // slots, which covers every sequence that a slot can pass on.
   logic       host_ready;
   logic       sup_ready;
   port_mask_t room;
@@ -128,9 +151,9 @@ module bnl_ingress_bound_formal
   bnl_ingress_arb u_arb (
       .clk         (clk),
       .rst         (rst),
-      .port_valid  (port_valid),
-      .port_word   (port_word),
-      .port_ready  (port_ready),
+      .port_valid  (head_valid),
+      .port_word   (head_word),
+      .port_ready  (head_pop),
       .host_valid  (host_valid),
       .host_word   (host_word),
       .host_ready  (host_ready),
@@ -380,16 +403,23 @@ module bnl_ingress_bound_formal
   end
 
   // Ports carry whole frames of FrameWords words, so the frame position of
-  // every word follows from the count of words read.
+  // every word follows from the count of words read. The words in a port's
+  // slot have been read from its FIFO but not yet granted.
   logic [NumXgmii-1:0][WordW-1:0] frame_writer;
 
   for (genvar p = 0; p < NumXgmii; p++) begin : g_frame
+    logic [WordW-1:0] slot_count;
+    logic             slot_read;
+    logic [WordW-1:0] frame_slot;
     logic [WordW-1:0] frame_parse;
     logic [WordW-1:0] frame_grant;
     logic             line_index;
     logic             drain_last;
 
-    assign frame_writer[p] = read_word[p] - WordW'(at_grant[p]) - WordW'(at_parse[p])
+    assign slot_count = WordW'(g_source[p].u_slot.u_fifo.count);
+    assign slot_read = g_source[p].u_slot.u_fifo.read_ptr;
+    assign frame_slot = read_word[p] - slot_count;
+    assign frame_writer[p] = frame_slot - WordW'(at_grant[p]) - WordW'(at_parse[p])
         - WordW'(at_writer[p]);
     assign frame_parse = frame_writer[p] + WordW'(at_writer[p]);
     assign frame_grant = frame_parse + WordW'(at_parse[p]);
@@ -402,7 +432,19 @@ module bnl_ingress_bound_formal
     always_comb begin
       if (!rst) begin
         a_fill_words : assert (fill[p][WordW-1:0] == write_word[p] - read_word[p]);
-        a_port_open : assert (u_arb.port_open[p] == (read_word[p] != '0));
+        a_port_open : assert (u_arb.port_open[p] == (frame_slot != '0));
+        a_slot_count :
+        assert (g_source[p].u_slot.u_fifo.count <= 2'd2 && g_source[p].u_slot.u_fifo.write_ptr
+            == (slot_read ^ g_source[p].u_slot.u_fifo.count[0]));
+        a_slot_head :
+        assert (slot_count == '0 || g_source[p].u_slot.u_fifo.entries[slot_read] == frame_word(
+            frame_slot
+        ));
+        a_slot_next :
+        assert (slot_count != WordW'(2)
+            || g_source[p].u_slot.u_fifo.entries[!slot_read] == frame_word(
+            frame_slot + 1'b1
+        ));
         a_writer_word : assert (g_writer[p].u_writer.fill_word == frame_writer[p][LineWordW-1:0]);
         a_writer_flags :
         assert (!at_writer[p] || (pipe_word[1].first == (frame_writer[p] == '0)
