@@ -643,30 +643,73 @@ endtask
 // window while that run is open and open their own. A stray frame on one
 // LAN and a restart across the wrap are among the rounds. Every unique frame
 // must reach the interlink once, and the model's out-of-window count must
-// match. The trailing LAN is always at least two frames behind, so the box
-// and the model see the copies in the same order.
+// match.
+// The count depends on the order in which the frames of the two LANs reach
+// the node table. The box may take two frames whose last words are up to
+// about eight core cycles (14 ns) apart in either order, because each line
+// writer waits up to eight cycles for its calendar slot, and the interface
+// note leaves that order free. All frames of a round therefore have one
+// length, and the trailing LAN starts half a frame after a frame end of the
+// leading LAN, so that each last word of one LAN falls between two of the
+// other. The test fails when two of them come closer than MinEndGap.
+localparam realtime MinEndGap = 20.0;
+
+// The trailing LAN starts half a frame time after the leading LAN's last
+// frame end, once that LAN has sent up to the count given.
+task automatic start_trailing(int leading, longint count, int wire_len);
+  int half;
+  half = (wire_len + 20) / 16;  // preamble, frame and a 12-byte gap, in port cycles
+  wait_sent(leading, count);
+  repeat (half) begin
+    if (leading == 0) @(posedge lan_a_clk);
+    else @(posedge lan_b_clk);
+  end
+  lan_a_in.paused = 0;
+  lan_b_in.paused = 0;
+endtask
+
 task automatic restart_round(int node, logic [15:0] first, int pairs, int leading, int lead,
                              int stray = -1);
   longint start;
+  int wire_len;
+  wire_len = random_length(64, 160);
   next_seq[node] = first;
   if (leading == 0) lan_b_in.paused = 1;
   else lan_a_in.paused = 1;
   start = leading == 0 ? lan_a_in.frames_sent : lan_b_in.frames_sent;
-  for (int i = 0; i < pairs; i++) void'(push_pair(node, random_length(64, 160)));
+  for (int i = 0; i < pairs; i++) void'(push_pair(node, wire_len));
   if (stray >= 0) begin
     byte_q_t stored;
-    stored = new_frame(dan_mac(node), 64 - FcsBytes - Trailer);
+    stored = new_frame(dan_mac(node), wire_len - FcsBytes - Trailer);
     if (leading == 0) begin
       lan_b_in.pending.push_front(new_item(with_fcs(add_trailer(stored, 16'(stray), 4'hB))));
     end else begin
       lan_a_in.pending.push_front(new_item(with_fcs(add_trailer(stored, 16'(stray), 4'hA))));
     end
   end
-  wait_sent(leading, start + longint'(lead));
-  lan_a_in.paused = 0;
-  lan_b_in.paused = 0;
+  start_trailing(leading, start + longint'(lead), wire_len);
   drain();
 endtask
+
+// Closest pair of last words on the two LANs among the frames tracked so far
+function automatic realtime closest_ends();
+  realtime closest;
+  realtime apart;
+  logic [63:0] key_a;
+  logic [63:0] key_b;
+  closest = 1.0e9;
+  if (copy_end[0].first(key_a) && copy_end[1].first(key_b)) begin
+    do begin
+      void'(copy_end[1].first(key_b));
+      do begin
+        apart = copy_end[0][key_a] - copy_end[1][key_b];
+        if (apart < 0) apart = -apart;
+        if (apart < closest) closest = apart;
+      end while (copy_end[1].next(key_b));
+    end while (copy_end[0].next(key_a));
+  end
+  return closest;
+endfunction
 
 task automatic test_both_out_of_window();
   localparam int Window = 512;
@@ -676,6 +719,7 @@ task automatic test_both_out_of_window();
   reg_write(RegSeqWindow, 32'(Window));
   commit();
   model.seq_window = Window;
+  track_pairs = 1;
 
   step("in window");
   restart_round(Node, 16'd1000, 30, 0, 2);
@@ -697,16 +741,19 @@ task automatic test_both_out_of_window();
   restart_round(Node, 16'd30000, 12, 1, 2);
 
   step("restart with a loss on each LAN");
-  next_seq[Node]  = 16'd50000;
-  lan_b_in.paused = 1;
-  for (int i = 0; i < 12; i++) begin
-    void'(push_pair(Node, random_length(64, 160)));
-    if (i == 1) lan_a_in.pending[$].lost = 1;
-    if (i == 2) lan_b_in.pending[$].lost = 1;
+  begin
+    int wire_len;
+    wire_len = random_length(64, 160);
+    next_seq[Node] = 16'd50000;
+    lan_b_in.paused = 1;
+    for (int i = 0; i < 12; i++) begin
+      void'(push_pair(Node, wire_len));
+      if (i == 1) lan_a_in.pending[$].lost = 1;
+      if (i == 2) lan_b_in.pending[$].lost = 1;
+    end
+    start_trailing(0, lan_a_in.frames_sent + 3, wire_len);
+    drain();
   end
-  wait_sent(0, lan_a_in.frames_sent + 3);
-  lan_b_in.paused = 0;
-  drain();
 
   step("in window again");
   restart_round(Node, next_seq[Node], 20, 1, 2);
@@ -737,6 +784,17 @@ task automatic test_both_out_of_window();
   read_box(MIB_OUT_OF_WINDOW, out_of_window);
   $display("BNL_INFO %0d frames out of window, model %0d", out_of_window, model.out_of_window);
   if (model.out_of_window < 20) tb_fail("too few out-of-window frames for the test to mean much");
+
+  begin
+    realtime closest;
+    closest = closest_ends();
+    track_pairs = 0;
+    $display("BNL_MEASURE both_out_of_window_closest_ends_ns=%0.1f", closest);
+    if (closest < MinEndGap) begin
+      tb_fail($sformatf(
+              "last words of the two LANs %0.1f ns apart, under %0.1f ns", closest, MinEndGap));
+    end
+  end
 endtask
 
 // NODE LEARNING FROM SUPERVISION FRAMES
