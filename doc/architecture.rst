@@ -147,8 +147,8 @@ Units
      - time counter T and the matched port references (C_ref, T_ref)
    * - Ingress
      - ``bnl_ingress``
-     - word arbiter over the three port FIFOs and the host channel, per-source
-       parse context, ingress time
+     - input slots and word arbiter over the three port FIFOs and the host
+       channel, per-source parse context, ingress time
    * - Shared buffer manager
      - ``bnl_bufmgr``
      - slot calendar, line writers and readers, cell allocator, descriptor
@@ -241,6 +241,13 @@ management counts as a code error. A sequence character inside a frame gives
 ``FRAME_CODE``. A programmed maximum length above the default acts as the
 default. A frame cut by a reset leaves no record, and the MAC never writes a
 frame of one word.
+
+Each source enters the ingress through a two-word input slot. The slot's
+ready comes from its own count flops and the unit's reset, so no path runs
+through the unit from a source's word to its ready, and a word can enter
+the slot in every cycle in which the arbiter takes one. The arbiter works
+from the slot heads and adds one core cycle to every word. A port's slot is
+emptied while the port's link is down.
 
 The arbiter grants one word per core cycle. The three port FIFOs are served
 round robin and come first. The host channel takes the cycles they leave, and
@@ -863,10 +870,10 @@ step.
      - 4
      - 1
      - 13.4
-   * - Arbiter and parser, tail check
-     - 8
+   * - Input slot, arbiter and parser, tail check
+     - 9
      - 
-     - 13.9
+     - 15.7
    * - Line writer, wait for the slot and write the last line
      - 10
      - 
@@ -904,13 +911,13 @@ step.
      - 5
      - 32.0
    * - Total
-     - 100
+     - 101
      - 14
-     - 263.5, or 42 port cycles
+     - 265.2, or 42 port cycles
 
 The total leaves more than half of the 96-cycle requirement as margin.
 
-``top_latency`` in ``make test`` measures 32 port cycles, 20 µs after
+``top_latency`` in ``make test`` measures 34 port cycles, 20 µs after
 power-up so that the tables have cleared. ``mac_latency`` measures 4.5 port
 cycles from the terminate to the last word in the ingress FIFO, and 8.5 from
 the first word in the egress FIFO to the start word on the pins.
@@ -918,7 +925,7 @@ the first word in the egress FIFO to the start word on the pins.
 The ring pass-through, from one ring port to the other, has the same
 requirement of 96 port cycles. Its path is the one above, with the probe's
 eight core cycles ahead of the frame slot and about one cycle for the
-editor's shift stage, which passes a tagged frame unchanged. That is 109 core
+editor's shift stage, which passes a tagged frame unchanged. That is 110 core
 cycles and 14 port cycles, about 44 port cycles. ``top_hsr_latency``
 measures it, and this note gives no result for it yet.
 
@@ -945,15 +952,18 @@ follows.
    * - Pointer synchronization to the core side of the FIFO
      - 2 core cycles
      - 3.5
+   * - Input slot of the ingress
+     - 1 core cycle
+     - 1.7
    * - Grant, parser and gather line to the record push in the port's slot
      - 4 core cycles
      - 7.0
    * - Total
      -
-     - 29.7
+     - 31.4
 
-A record therefore enters the queue between 29.7 and 579.6 ns after its
-copy's last word, so copies whose last words are more than 549.9 ns apart
+A record therefore enters the queue between 31.4 and 579.6 ns after its
+copy's last word, so copies whose last words are more than 548.2 ns apart
 enter in arrival order. A ring record's probe only adds to the time before
 its query. The figure rests on the admission bound, which
 ``a_admission_latency`` asserts in every top-level test but no proof covers.

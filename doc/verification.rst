@@ -472,8 +472,10 @@ Job                        Task             Property                            
 ``bnl_bufmgr_cells.sby``   ``bmc``          Cell conservation with the real owed masks                             32 cells          bounded, 12 cycles
 ``bnl_bufmgr_cells.sby``   ``cover``        Pops, drops, commits, clears, recoveries                               32 cells          cover, depth 17
 ``bnl_ingress_bound.sby``  ``order``        Round-robin port service, the host held at the hold level              arbiter           unbounded, induction 2
-``bnl_ingress_bound.sby``  ``lemmas``       Harness invariants, a record place left to the ports                   arbiter, writers  unbounded, induction 4
-``bnl_ingress_bound.sby``  ``bound``        No port FIFO above 8 words                                             arbiter, writers  bounded, 40 cycles
+``bnl_ingress_bound.sby``  ``lemmas``       Harness invariants, a record place left to the ports                   arbiter, port     unbounded, induction 4
+                                                                                                                   slots, writers
+``bnl_ingress_bound.sby``  ``bound``        No port FIFO above 8 words                                             arbiter, port     bounded, 40 cycles
+                                                                                                                   slots, writers
 ``bnl_mgmt_cfg.sby``       ``prove``        The commit rule of the mode registers, refused status, the mode        commit logic      unbounded, induction 6
                                             through a core reset
 ``bnl_fwd_admit.sby``      ``prove``        Destination masks equal to the PRP and HSR rules of the interface      admission stage   unbounded, induction 6
@@ -488,7 +490,8 @@ The hashed-table harness issues operations through ``bnl_table_interlock``
 every other cycle, with the scrubber, the other interlocks and the write-back
 free, from any error-free table that holds each key once. On 32 cells the
 buffer induction did not finish within 12 minutes. The ingress harness has
-ports at line rate in 64-byte frames, the host free and a decision pipeline
+ports at line rate in 64-byte frames, each behind its input slot, the host
+free and a decision pipeline
 assumed never more than 10 cycles behind one take per 10 cycles, and its
 unbounded task gave no answer within 30 minutes. The four HSR harnesses
 leave every write, commit, reset, request field and table answer free.
@@ -706,7 +709,9 @@ logic, which keeps its equivalence proof short. ``make pnr`` laid out every
 unit. The port, management and forwarding units were laid out again after
 their last RTL changes and the crossing limit, and the decision pipeline
 after its own, which left the other units and the tables' module names as
-they were. Cells exclude fill, tap and decap cells, and each slack gives the
+they were. The ingress unit was laid out again after its input slots were
+added, by the first synthesis and the layout step of ``make pnr`` for that
+unit alone. Cells exclude fill, tap and decap cells, and each slack gives the
 worst and the total negative slack in picoseconds.
 
 Every crossing path between ``clk_core`` and ``port_clk`` is held to half a
@@ -738,7 +743,7 @@ Unit (``make pnr``)              Cells  Macros  WC setup     WC hold     BC setu
 =============================  =======  ======  ===========  ==========  ===========  ==========  ===  ======
 ``bnl_tsu``                      2,348       0  124.2 / 0.0  25.4 / 0.0  600.4 / 0.0  29.2 / 0.0    0  pass
 ``bnl_sup``                      2,678       0  174.9 / 0.0  26.1 / 0.0  258.9 / 0.0  31.1 / 0.0    0  pass
-``bnl_ingress``                 14,128       0  13.6 / 0.0   37.3 / 0.0  184.2 / 0.0  34.0 / 0.0    0  pass
+``bnl_ingress``                 18,092       0  189.6 / 0.0  39.1 / 0.0  288.7 / 0.0  29.9 / 0.0    0  pass
 ``bnl_port``, LAN A and B       23,278       0  579.1 / 0.0  26.9 / 0.0  730.1 / 0.0  24.6 / 0.0    0  pass
 ``bnl_port``, interlink         23,224       0  586.5 / 0.0  22.9 / 0.0  732.6 / 0.0  25.5 / 0.0    0  pass
 ``bnl_editor``                  36,519       0  122.3 / 0.0  49.9 / 0.0  235.4 / 0.0  22.2 / 0.0    0  pass
@@ -752,9 +757,10 @@ proxy table, 512 entries        41,315       8  107.2 / 0.0  35.8 / 0.0  607.8 /
 =============================  =======  ======  ===========  ==========  ===========  ==========  ===  ======
 
 The thinnest margins are 13.6 ps of WC setup from a unit input to a unit
-output in the ingress unit (``port_rx[2].word[22]`` to ``port_rx[2].ready``)
-and in the buffer manager (``wr.source[0]`` to ``wr.room[1]``), and 2.2 ps of
-BC hold in the buffer manager, into its 2048x39 macro. The decision
+output in the buffer manager (``wr.source[0]`` to ``wr.room[1]``), and 2.2 ps
+of BC hold in the buffer manager, into its 2048x39 macro. In the ingress unit
+only the reset reaches an output (the five readies) without a flop, and its
+worst WC setup path runs from ``link.good[2]`` to the arbiter's granted word. The decision
 pipeline's hold repair after clock tree synthesis stops at its buffer limit,
 and the repair after global route adds as many again.
 
@@ -778,7 +784,7 @@ Unit (``make eq``)    Module and parameters                        Netlist SHA-2
 ====================  ===========================================  ================  ==========  =====
 ``tsu``               ``bnl_tsu``                                  ``2f5930d61616``  pass        0 s
 ``sup``               ``bnl_sup``                                  ``60ed6ab39f20``  pass        1 s
-``ingress``           ``bnl_ingress``                              ``875770409092``  pass        4 s
+``ingress``           ``bnl_ingress``                              ``3c2d377635e1``  pass        13 s
 ``port_lan``          ``bnl_port``, PortIndex=0 and 1              ``25cc9caf4902``  pass        85 s
 ``port_interlink``    ``bnl_port``, PortIndex=2                    ``81df6aeee140``  pass        25 s
 ``editor``            ``bnl_editor``                               ``b493183a91f5``  pass        9 s
@@ -792,9 +798,9 @@ Unit (``make eq``)    Module and parameters                        Netlist SHA-2
 ``decide``, reset     the same, from two reset cycles              ``c7e98291d814``  no answer   1,374 s
 ====================  ===========================================  ================  ==========  =====
 
-Every unit passes from power-up. The port, management and forwarding units
-and the decision pipeline were laid out again after their last RTL changes
-and proved on those layouts. The other units' RTL is unchanged since the
+Every unit passes from power-up. The port, management and forwarding units,
+the decision pipeline and the ingress unit were laid out again after their
+last RTL changes and proved on those layouts. The other units' RTL is unchanged since the
 layouts above, which ``make pnr`` and ``make eq`` ran on.
 The decision pipeline's proof takes as hints the inner stages of a synthesis
 of the pipeline alone (``make eq-stages``, then ``make eq
