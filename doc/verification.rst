@@ -489,8 +489,10 @@ Job                        Task             Property                            
 ``bnl_bufmgr_cells.sby``   ``bmc``          Cell conservation with the real owed masks                             32 cells          bounded, 12 cycles
 ``bnl_bufmgr_cells.sby``   ``cover``        Pops, drops, commits, clears, recoveries                               32 cells          cover, depth 17
 ``bnl_ingress_bound.sby``  ``order``        Round-robin port service, the host held at the hold level              arbiter           unbounded, induction 2
-``bnl_ingress_bound.sby``  ``lemmas``       Harness invariants, a record place left to the ports                   arbiter, writers  unbounded, induction 4
-``bnl_ingress_bound.sby``  ``bound``        No port FIFO above 8 words                                             arbiter, writers  bounded, 40 cycles
+``bnl_ingress_bound.sby``  ``lemmas``       Harness invariants, a record place left to the ports                   arbiter, port     unbounded, induction 4
+                                                                                                                   slots, writers
+``bnl_ingress_bound.sby``  ``bound``        No port FIFO above 8 words                                             arbiter, port     bounded, 40 cycles
+                                                                                                                   slots, writers
 ``bnl_mgmt_cfg.sby``       ``prove``        The commit rule of the mode registers, refused status, the mode        commit logic      unbounded, induction 6
                                             through a core reset
 ``bnl_fwd_admit.sby``      ``prove``        Destination masks equal to the PRP and HSR rules of the interface      admission stage   unbounded, induction 6
@@ -505,7 +507,8 @@ The hashed-table harness issues operations through ``bnl_table_interlock``
 every other cycle, with the scrubber, the other interlocks and the write-back
 free, from any error-free table that holds each key once. On 32 cells the
 buffer induction did not finish within 12 minutes. The ingress harness has
-ports at line rate in 64-byte frames, the host free and a decision pipeline
+ports at line rate in 64-byte frames, each behind its input slot, the host
+free and a decision pipeline
 assumed never more than 10 cycles behind one take per 10 cycles, and its
 unbounded task gave no answer within 30 minutes. The four HSR harnesses
 leave every write, commit, reset, request field and table answer free.
