@@ -230,7 +230,7 @@ Trailers     ``top_no_trailer`` (R2, C3) no trailer, size mismatches, wrong LAN.
              (DR-4) 64 to 71 bytes. ``top_lan_length`` (DR-4) 1,520 to 1,529 bytes.
 Sequence     ``top_seq_wrap`` (C2, DR-12) a wrap with loss on LAN B. ``top_fast_wrap`` (C2, DR-12) 20 wraps in the forget time.
              ``top_seq_restart`` (DR-2) restarts with earlier copies on LAN B (fails). ``top_late_copy`` (DR-14) a late copy with LAN
-             A 4,000 frames ahead. ``top_both_out_of_window`` (DR-14) seven restarts outside a window of 512. ``top_both_lose``,
+             A 4,000 frames ahead. ``top_both_out_of_window`` (DR-14) seven restarts outside a window of 512, the frame ends of the two LANs at least 20 ns apart, because the interface note leaves the order of closer copies free. ``top_both_lose``,
              ``top_both_lose_window_1`` (I1, DR-41) 1% loss on each LAN, a wrap and a restart, at ``SEQ_WINDOW`` 1 in the second.
 Tables       ``top_relearn`` (DR-49) a node removed with live entries. ``top_tables_full`` (I1) an eighth more nodes than entries,
              second copies counted. ``top_node_forget`` (R2) ``NODE_FORGET`` at 1. ``top_drop_forget_limit`` (R2, DR-49)
@@ -877,6 +877,13 @@ without failing. Items marked (release) block the release.
   against the budget of 60 (Run time of CI). Most of it is ``make test``
   and ``make coverage``, whose tests ran at about 2.4 times the CPU seconds
   of the machine that measured 45.0 minutes for ``v1.0``.
+- The cover point ``c_fill`` of the ingress bound harness (a port FIFO at
+  four words or more) is missed and listed in
+  ``dv/coverage_known_misses.txt``. With the ingress input slots the harness
+  drains each port FIFO into a two-word slot, and ``ingress_bound_random``
+  keeps at most one word in a port FIFO at record take rates of 1, 2 and 4
+  percent, so the cover no longer shows the harness near its bound. The
+  bounded proof of at most 8 words per port FIFO still passes.
 - ``top_seq_restart`` fails. It restarts a node while LAN B still carries
   earlier copies, outside the restart limit, and three late copies are
   delivered twice, uncounted, as the interface note states.
@@ -921,9 +928,15 @@ without failing. Items marked (release) block the release.
   eq-stages`` and gave no answer without them on earlier layouts, so a plain
   ``make eq`` is not that unit's sign-off.
 - The whole block, far above 40,000 cells, has not been laid out, so paths
-  between units are timed by synthesis alone. The decision pipeline's ports to
-  its tables take the unit budget, unchecked against the tables' real times,
-  and the 512-entry proxy table is laid out beside a pipeline built for 128.
+  between units are timed by synthesis alone. Each unit's ports take 40% of
+  the period outside the unit on either side, so a path from a register of
+  one unit through a second unit's input and into its registers is held to
+  a budget of more than one period, and the two pieces are never timed
+  together after layout. The decision pipeline's ports to its tables take
+  the unit budget, unchecked against the tables' real times, and the
+  512-entry proxy table is laid out beside a pipeline built for 128. The
+  nets that run straight from one unit to another, or from a pin of
+  ``bnl_top`` to a unit, have no cells and are in no layout.
 - The forwarding unit is laid out at the reduced size, because its full-size
   run left thousands of M4 spacing violations. The ideal-clock count of
   ``make synth`` misses by 169 ps in the host port's queue count of the
