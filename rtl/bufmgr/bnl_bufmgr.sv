@@ -167,6 +167,7 @@ module bnl_bufmgr
   logic        [        NumPorts-1:0]                                  reader_uncorrectable;
   line_addr_t  [        NumPorts-1:0]                                  reader_error_addr;
   logic        [      CorrectedW+1:0]                                  corrected_sum;
+  logic        [      CorrectedW+1:0]                                  corrected_sum_q;
   logic                                                                corrected_pulse;
   logic                                                                any_uncorrectable;
   line_addr_t                                                          error_addr;
@@ -549,12 +550,22 @@ module bnl_bufmgr
     end
   end
 
+  // The sum is registered before the pulse counter, because the readers'
+  // counts follow the unit's link inputs within the same cycle.
+  always_ff @(posedge clk) begin
+    if (core_rst) begin
+      corrected_sum_q <= '0;
+    end else begin
+      corrected_sum_q <= corrected_sum;
+    end
+  end
+
   bnl_bufmgr_pulse #(
       .AddW(CorrectedW + 2)
   ) u_corrected (
       .clk  (clk),
       .rst  (core_rst),
-      .add  (corrected_sum),
+      .add  (corrected_sum_q),
       .pulse(corrected_pulse)
   );
 
