@@ -633,25 +633,28 @@ a branch once per instance.
 ===========  ========================  ===========================
 Unit         Lines                     Branches
 ===========  ========================  ===========================
-``bufmgr``   99.5 % (750 of 754)       98.4 % (3,558 of 3,615)
-``cdc``      100.0 % (128 of 128)      99.6 % (704 of 707)
+``bufmgr``   99.5 % (750 of 754)       98.5 % (3,622 of 3,679)
+``cdc``      100.0 % (128 of 128)      99.4 % (703 of 707)
 ``common``   100.0 % (8 of 8)          97.5 % (157 of 161)
-``editor``   99.8 % (402 of 403)       96.4 % (2,087 of 2,166)
+``editor``   99.8 % (426 of 427)       95.8 % (2,256 of 2,354)
 ``fwd``      99.3 % (294 of 296)       98.0 % (290 of 296)
 ``ingress``  99.0 % (385 of 389)       98.6 % (410 of 416)
-``mac``      98.8 % (580 of 587)       95.7 % (1,350 of 1,410)
-``mgmt``     97.4 % (773 of 794)       97.6 % (290 of 297)
-``port``     100.0 % (10 of 10)        100.0 % (48 of 48)
+``mac``      98.8 % (583 of 590)       96.2 % (1,374 of 1,428)
+``mgmt``     97.4 % (774 of 795)       97.6 % (290 of 297)
+``port``     100.0 % (18 of 18)        100.0 % (96 of 96)
 ``sup``      100.0 % (177 of 177)      99.5 % (440 of 442)
 ``tables``   99.3 % (1,136 of 1,144)   90.8 % (6,535 of 7,196)
 ``top``      100.0 % (14 of 14)        100.0 % (4 of 4)
 ``tsu``      100.0 % (44 of 44)        100.0 % (10 of 10)
-Block        99.0 % (4,701 of 4,748)   94.7 % (15,883 of 16,768)
+Block        99.0 % (4,737 of 4,784)   94.7 % (16,187 of 17,086)
 ===========  ========================  ===========================
 
-All 299 cover points were hit, ``dv/coverage_known_misses.txt`` is empty,
-and ``top_coupling_port2_join_prp_a`` and ``_prp_b`` reach the port 2 joins.
-The stage took 2,512 s on two cores, of which 177 CPU seconds went to
+Of the 300 cover points, 299 were hit and ``c_fill`` of the ingress bound
+harness is a known miss (Known issues), and ``top_coupling_port2_join_prp_a``
+and ``_prp_b`` reach the port 2 joins. These figures are from the ``.ci/run``
+of the tree before the buffer manager's registered corrected-word sum, on
+eight cores beside the layouts, where the stage took 748 s. On two cores an
+earlier tree's stage took 2,512 s, of which 177 CPU seconds went to
 verilating, 2,409 to the C++ builds and 1,710 to the runs.
 
 Synthesis and netlist simulation
@@ -659,59 +662,68 @@ Synthesis and netlist simulation
 
 ``make synth`` synthesizes the full-size build and ``make synth-pnr`` the
 place-and-route build, each timed at 575 MHz for the core and 156.25 MHz for
-the ports, with platform fakeram and fakeregfile macros. On this tree neither
-run wrote a warning, and ``make synth-check`` found no path from an input pin
-to an output pin of either netlist.
+the ports, with platform fakeram and fakeregfile macros. ``make synth`` ran
+on this tree before the buffer manager's registered corrected-word sum, and
+``make synth-pnr`` on the tree before the ingress input slots. Neither run
+wrote a warning, and ``make synth-check`` found no path from an input pin to
+an output pin of the full-size netlist (the place-and-route netlist was
+checked on the earlier tree).
 
 =====================================  =======  =========  ==========  ============  ==================
 Build                                  Cells    Registers  Core slack  Ideal clocks  Make target
 =====================================  =======  =========  ==========  ============  ==================
-Full size (``rtl/build/default.f``)    487,900  118,890    21 ps       -127 ps       ``make synth``
+Full size (``rtl/build/default.f``)    497,492  120,244    28 ps       -295 ps       ``make synth``
 Place and route (``rtl/build/pnr.f``)  513,177  136,680    49 ps       -106 ps       ``make synth-pnr``
 =====================================  =======  =========  ==========  ============  ==================
 
 The core slack is the synthesis estimate of the layout, on paths from the
 decision pipeline's node fields to the node table's write line (full size)
 and inside the editor's setup stage (place and route). The ideal-clock count,
-with wires estimated by fan-out alone before any repair, misses on the
-allocator's free count in the buffer manager (full size) and on a way select
-of the node table (place and route). The units' layouts meet timing, and the
+with wires estimated by fan-out alone before any repair, misses on a queue
+count of the forwarding unit's port 2 (full size) and on a way select of the
+node table (place and route). The units' layouts meet timing, and the
 layouts are the timing sign-off.
 
 Every port-clock endpoint of the ideal-clock count is a crossing path, with
-at least 545 ps to spare against the crossing limit of half a core period.
+at least 549 ps to spare against the crossing limit of half a core period.
 The layout estimate also lists the port reset inputs into the first flops of
 the synchronizers and into the configuration register of the port side, with
-up to 70 ps (full size) and 145 ps (place and route) missing. These are
-crossing endpoints, and the estimate holds the reset input to the crossing
-limit of its endpoint. Static timing of the full-size netlist with
-``syn/bnl_top.sdc`` times the same reset path of the interlink against the
-port period, with 3,726 ps of slack. The other builds' reset paths were not
-timed that way.
+up to 74 ps (full size) and 145 ps (place and route) missing, and names the
+port clocks as missed by it. These are crossing endpoints, and the estimate
+holds the reset input to the crossing limit of its endpoint. Static timing
+of an earlier full-size netlist with ``syn/bnl_top.sdc`` timed the same
+reset path of the interlink against the port period, with 3,726 ps of
+slack. It was not timed that way on this tree.
 
 ``make gate`` runs the full-size netlist with the ASAP7 cell models and our
 own RAM models (``dv/gate``) in ``top_lan_to_interlink``,
 ``top_interlink_to_lans`` and ``bnl_gate_reset_tb``, which starts from unknown
 values and must find every control output known for 4,000 core cycles after
-the resets. ``make gate-pnr`` does the same on the place-and-route build.
-Both passed on this tree, each on one core.
+the resets. ``make gate-pnr`` does the same on the place-and-route build, and
+``make pnr`` on the hierarchical netlist that its units are cut from. The
+first two passed on the tree before the ingress input slots. The last passed
+on this tree before the buffer manager's registered corrected-word sum.
 
-=============================  ==============  ================
-Run                            ``make gate``   ``make gate-pnr``
-=============================  ==============  ================
-``bnl_gate_reset_tb``          pass, 21 s      pass, 20 s
-``top_lan_to_interlink``       pass, 329 s     pass, 272 s
-``top_interlink_to_lans``      pass, 274 s     pass, 272 s
-=============================  ==============  ================
+=============================  ==============  =================  ==============
+Run                            ``make gate``   ``make gate-pnr``  ``make pnr``
+=============================  ==============  =================  ==============
+``bnl_gate_reset_tb``          pass, 21 s      pass, 20 s         pass, 22 s
+``top_lan_to_interlink``       pass, 329 s     pass, 272 s        pass, 329 s
+``top_interlink_to_lans``      pass, 274 s     pass, 272 s        pass, 556 s
+=============================  ==============  =================  ==============
 
 Unit layouts
 ------------
 
-``make pnr`` lays out the units of the place-and-route build one at a time
-from one config and SDC (``syn/config.mk``, ``syn/bnl_unit.sdc``, ports at 40%
-of the period on either side), at the slow (WC) and fast (BC) corners. A unit
-passes with every net routed, no router DRC violation and no negative setup
-or hold slack at either corner.
+``make pnr`` is the layout sign-off. It synthesizes the place-and-route build
+hierarchically, lays out its units one at a time from one config and SDC
+(``syn/config.mk``, ``syn/bnl_unit.sdc``, unit ports at 40% of the period on
+either side, the pins of ``bnl_top`` as ``syn/bnl_top.sdc`` gives them) at
+the slow (WC) and fast (BC) corners, then runs ``make eq`` on every routed
+unit and simulates the netlist that the units were cut from in the three
+runs of the netlist simulation. A unit passes with every net routed, no
+router DRC violation and no negative setup or hold slack at either corner,
+and the target fails on any failed unit, proof or run.
 
 A unit is laid out at the size where it has fewer cells. At the reduced sizes
 some arrays fall below the 4,096 bits at which the RAM wrapper maps them onto
@@ -719,17 +731,26 @@ macros, so the proxy table is laid out from a synthesis of the full-size build
 (``PNR_FULL_UNITS``). The decision pipeline is laid out without its three
 tables, and its setup repair keeps 30 ps in hand, because the hold buffers
 placed on its table inputs after global route otherwise took one path to
--14 ps. Each macro is moved by less than half a track so that its M4 pins lie
-between two M5 tracks, which keeps the router's access vias off the register
-files' M4 power rails. The node table's layout swaps no pins and rebuilds no
-logic, which keeps its equivalence proof short. ``make pnr`` laid out every
-unit. The forwarding unit was laid out again after its last RTL change and
-the crossing limit, and the decision pipeline after its own. The port,
-editor and management units were laid out again after the transmit word
-gained its counted flag, which renamed the port modules in the netlist
-(``bnl_port__601e9316`` for the LANs and ``bnl_port__a11cab5d`` for the
-interlink). The top's own logic, whose nets from the editor to the ports
-are one bit wider, was not laid out again. Cells exclude fill, tap and decap cells, and each slack gives the
+-14 ps. The logic of ``bnl_top`` itself (its reset registers, the datapath
+activity register and the glue between units) is laid out as the unit
+``top``, with every other unit left out and its nets made ports. Its die is
+40 by 40 um, sized by its 1,158 pins. Each macro is moved by less than half a
+track so that its M4 pins lie between two M5 tracks, which keeps the router's
+access vias off the register files' M4 power rails. The node table's layout
+swaps no pins and rebuilds no logic, which keeps its equivalence proof short.
+
+Every unit below was laid out from this tree's RTL by the steps of ``make
+pnr`` on eight cores, with ``NUM_CORES=4``, not by one uninterrupted run of
+the target. The disk of the first run filled while the buffer manager, the
+forwarding unit, the node table, the decision pipeline and the proxy table
+were laid out, and those were run again from the same synthesis. The buffer
+manager then missed WC setup by 3.7 ps, and its corrected-word sum was
+registered. The synthesis after that change writes new netlists for the
+buffer manager, the management unit, the forwarding unit, the decision
+pipeline and ``bnl_top``, and those five units were laid out again from it.
+The other modules of the two syntheses are identical, and the proxy table
+comes from the full-size synthesis before the change, which was not run
+again. Cells exclude fill, tap and decap cells, and each slack gives the
 worst and the total negative slack in picoseconds.
 
 Every crossing path between ``clk_core`` and ``port_clk`` is held to half a
@@ -743,44 +764,46 @@ checked by the report.
 ==========================  =========  =========  ==============  ===========
 Port unit (``make pnr``)    Corner     Direction  Worst arrival   Worst slack
 ==========================  =========  =========  ==============  ===========
-LAN A and B                 WC         to port    274.4 ps        594.3 ps
-LAN A and B                 WC         to core    302.9 ps        565.0 ps
-LAN A and B                 BC         to port    128.2 ps        742.6 ps
-LAN A and B                 BC         to core    146.4 ps        723.2 ps
-interlink                   WC         to port    275.9 ps        593.1 ps
-interlink                   WC         to core    293.2 ps        576.2 ps
-interlink                   BC         to port    128.0 ps        742.6 ps
-interlink                   BC         to core    141.5 ps        728.8 ps
+LAN A and B                 WC         to port    280.8 ps        587.9 ps
+LAN A and B                 WC         to core    273.5 ps        595.4 ps
+LAN A and B                 BC         to port    132.0 ps        738.7 ps
+LAN A and B                 BC         to core    132.1 ps        736.5 ps
+interlink                   WC         to port    278.9 ps        590.3 ps
+interlink                   WC         to core    273.0 ps        595.5 ps
+interlink                   BC         to port    129.8 ps        740.9 ps
+interlink                   BC         to core    132.8 ps        736.0 ps
 ==========================  =========  =========  ==============  ===========
 
 Each port unit has 133 crossing endpoints towards the port and 144 towards
-the core.
+the core. The unit ``top`` has four clocks, and its report has a line for
+each of the 12 directions at each corner, none with a crossing path.
 
 =============================  =======  ======  ===========  ==========  ===========  ==========  ===  ======
 Unit (``make pnr``)              Cells  Macros  WC setup     WC hold     BC setup     BC hold     DRC  Result
 =============================  =======  ======  ===========  ==========  ===========  ==========  ===  ======
+``top``, the top's own logic       146       0  67.1 / 0.0   64.2 / 0.0  215.1 / 0.0  41.1 / 0.0    0  pass
 ``bnl_tsu``                      2,348       0  124.2 / 0.0  25.4 / 0.0  600.4 / 0.0  29.2 / 0.0    0  pass
-``bnl_sup``                      2,678       0  174.9 / 0.0  26.1 / 0.0  258.9 / 0.0  31.1 / 0.0    0  pass
-``bnl_ingress``                 14,128       0  13.6 / 0.0   37.3 / 0.0  184.2 / 0.0  34.0 / 0.0    0  pass
-``bnl_port``, LAN A and B       23,525       0  565.0 / 0.0  11.6 / 0.0  723.2 / 0.0  25.9 / 0.0    0  pass
-``bnl_port``, interlink         23,140       0  576.2 / 0.0  9.7 / 0.0   728.8 / 0.0  22.5 / 0.0    0  pass
+``bnl_sup``                      2,752       0  178.4 / 0.0  26.7 / 0.0  263.6 / 0.0  35.8 / 0.0    0  pass
+``bnl_ingress``                 18,146       0  157.6 / 0.0  36.7 / 0.0  253.1 / 0.0  27.1 / 0.0    0  pass
+``bnl_port``, LAN A and B       23,367       0  528.8 / 0.0  24.6 / 0.0  736.5 / 0.0  24.9 / 0.0    0  pass
+``bnl_port``, interlink         23,265       0  590.3 / 0.0  24.2 / 0.0  736.0 / 0.0  23.8 / 0.0    0  pass
 ``bnl_editor``                  36,804       0  57.5 / 0.0   50.7 / 0.0  193.8 / 0.0  24.3 / 0.0    0  pass
-``bnl_mgmt``                    37,856       2  8.5 / 0.0    45.4 / 0.0  181.6 / 0.0  14.0 / 0.0    0  pass
-drop table, 1,024 entries       52,811       8  50.1 / 0.0   45.9 / 0.0  579.5 / 0.0  21.9 / 0.0    0  pass
-``bnl_bufmgr``, 64 KiB          87,397       9  13.6 / 0.0   54.4 / 0.0  168.9 / 0.0  2.2 / 0.0     0  pass
-``bnl_fwd``                     80,290       0  83.4 / 0.0   57.4 / 0.0  212.0 / 0.0  25.7 / 0.0    0  pass
+``bnl_mgmt``                    37,957       2  65.9 / 0.0   45.5 / 0.0  223.6 / 0.0  15.6 / 0.0    0  pass
+drop table, 1,024 entries       52,245       8  43.5 / 0.0   44.4 / 0.0  570.4 / 0.0  13.4 / 0.0    0  pass
+``bnl_bufmgr``, 64 KiB          84,875       9  40.1 / 0.0   51.6 / 0.0  199.3 / 0.0  8.5 / 0.0     0  pass
+``bnl_fwd``                     79,944       0  65.8 / 0.0   51.0 / 0.0  203.6 / 0.0  23.4 / 0.0    0  pass
 node table, 256 entries        114,273      16  63.1 / 0.0   42.7 / 0.0  588.9 / 0.0  9.8 / 0.0     0  pass
-proxy table, 512 entries        41,315       8  107.2 / 0.0  35.8 / 0.0  607.8 / 0.0  19.1 / 0.0    0  pass
-``bnl_decide``, no tables       42,593       6  52.6 / 0.0   36.2 / 0.0  218.2 / 0.0  6.0 / 0.0     0  pass
+proxy table, 512 entries        41,301       8  143.8 / 0.0  42.8 / 0.0  619.7 / 0.0  18.8 / 0.0    0  pass
+``bnl_decide``, no tables       42,723       6  61.7 / 0.0   35.6 / 0.0  233.1 / 0.0  14.1 / 0.0    0  pass
 =============================  =======  ======  ===========  ==========  ===========  ==========  ===  ======
 
-The thinnest margins are 8.5 ps of WC setup in the management unit, from
-its ``time_bus.now`` input to the counter snapshot sum, 13.6 ps from a unit
-input to a unit output in the ingress unit (``port_rx[2].word[22]`` to ``port_rx[2].ready``)
-and in the buffer manager (``wr.source[0]`` to ``wr.room[1]``), and 2.2 ps of
-BC hold in the buffer manager, into its 2048x39 macro. The decision
-pipeline's hold repair after clock tree synthesis stops at its buffer limit,
-and the repair after global route adds as many again.
+The thinnest margins are 40.1 ps of WC setup in the buffer manager and
+8.5 ps of BC hold in the buffer manager, into a RAM macro. The buffer manager's layout
+before its corrected-word sum was registered missed WC setup by 3.7 ps, on
+the path from its ``link.good`` input through the readers' corrected counts
+into the pulse counter. The decision pipeline's hold repair after clock tree
+synthesis stops at its buffer limit, and the repair after global route adds
+as many again.
 
 Equivalence of the routed units
 -------------------------------
@@ -800,37 +823,37 @@ Each netlist is named by the first 12 digits of its SHA-256.
 ====================  ===========================================  ================  ==========  =====
 Unit (``make eq``)    Module and parameters                        Netlist SHA-256   Result      Time
 ====================  ===========================================  ================  ==========  =====
+``top``               ``bnl_top``, units as black boxes            ``8d28aab3019d``  pass        1 s
 ``tsu``               ``bnl_tsu``                                  ``2f5930d61616``  pass        0 s
-``sup``               ``bnl_sup``                                  ``60ed6ab39f20``  pass        1 s
-``ingress``           ``bnl_ingress``                              ``875770409092``  pass        4 s
-``port_lan``          ``bnl_port``, PortIndex=0 and 1              ``d014bfdd570d``  pass        169 s
-``port_interlink``    ``bnl_port``, PortIndex=2                    ``7788554e6542``  pass        104 s
-``editor``            ``bnl_editor``                               ``4b9c52ce5f90``  pass        14 s
-``mgmt``              ``bnl_mgmt``                                 ``96198bc7998f``  pass        14 s
-``drop_table``        ``bnl_hash_table__767cb4bf``, 1,024 entries  ``023e2a235d3b``  pass        12 s
-``bufmgr``            ``bnl_bufmgr``                               ``57b3849ff0b4``  pass        14 s
-``fwd``               ``bnl_fwd``                                  ``4cafa201b181``  pass        84 s
-``node_table``        ``bnl_hash_table__9a0b3a11``, 256 entries    ``a13dc3ce4c8d``  pass        85 s
-``proxy_table_full``  ``bnl_hash_table__3031a82d``, 512 entries    ``7dd7c1ac44d8``  pass        9 s
-``decide``            ``bnl_decide``, tables as black boxes        ``c7e98291d814``  pass        281 s
-``decide``, reset     the same, from two reset cycles              ``c7e98291d814``  no answer   1,374 s
+``sup``               ``bnl_sup``                                  ``d71b1fc8e452``  pass        1 s
+``ingress``           ``bnl_ingress``                              ``835e2b0804f8``  pass        6 s
+``port_lan``          ``bnl_port``, PortIndex=0 and 1              ``f85b63e3ea68``  pass        42 s
+``port_interlink``    ``bnl_port``, PortIndex=2                    ``af088082ad7c``  pass        40 s
+``editor``            ``bnl_editor``                               ``4b9c52ce5f90``  pass        19 s
+``mgmt``              ``bnl_mgmt``                                 ``da7d9b84d453``  pass        13 s
+``drop_table``        ``bnl_hash_table__767cb4bf``, 1,024 entries  ``47d654554943``  pass        60 s
+``bufmgr``            ``bnl_bufmgr``                               ``0338da464988``  pass        49 s
+``fwd``               ``bnl_fwd``                                  ``c52477b31594``  pass        42 s
+``node_table``        ``bnl_hash_table__9a0b3a11``, 256 entries    ``a13dc3ce4c8d``  pass        287 s
+``proxy_table_full``  ``bnl_hash_table__3031a82d``, 512 entries    ``61a185d490cd``  pass        25 s
+``decide``            ``bnl_decide``, tables as black boxes        ``69a702811d21``  pass        415 s
+``decide``, reset     the same, from two reset cycles              none              not run
 ====================  ===========================================  ================  ==========  =====
 
-Every unit passes from power-up. The port, editor, management and
-forwarding units and the decision pipeline were laid out again after their
-last RTL changes and proved on those layouts. The other units' RTL is unchanged since the
-layouts above, which ``make pnr`` and ``make eq`` ran on.
+Every unit passes from power-up, each on the layout in the table above.
 The decision pipeline's proof takes as hints the inner stages of a synthesis
-of the pipeline alone (``make eq-stages``, then ``make eq
-EQ_HINTS=build/synth/decide/stages``). The checker believes nothing in a
-hint, and the verdict names the same assumptions as without one. Its proof
-from two reset cycles gave no answer on this layout, twice without hints and
-once with them. The proof from power-up covers every run, those that start
-with a reset among them, and is the pipeline's sign-off.
+of the pipeline alone (``make eq-stages``), which ``make eq`` makes afresh
+before that proof. The checker believes nothing in a hint, and the verdict
+names the same assumptions as without one. Its proof from two reset cycles
+gave no answer on an earlier layout, twice without hints and once with them,
+and was not run on this one. The proof from power-up covers every run, those
+that start with a reset among them, and is the pipeline's sign-off.
 ``make eq-reset`` proves units from reset with their unset registers listed in
-``syn/unreset_registers.txt`` and outputs in ``syn/eq_reset_outputs.txt``.
-Only the ingress and editor units are listed, and their proofs gave no answer
-after 2,243 s and 1,127 s.
+``syn/unreset_registers.txt`` and outputs in ``syn/eq_reset_outputs.txt``,
+the top's own logic after three reset cycles because its registers are reset
+from the registered core reset. It was not run on this tree. On an earlier
+tree only the ingress and editor units were listed, and their proofs gave no
+answer after 2,243 s and 1,127 s.
 
 Run time of CI
 --------------
@@ -1014,7 +1037,9 @@ given in its line.
 This tree adds repairs after the tag: the bus valids held low in a bus
 reset (DR-56), the first weighted round from class 0 (DR-57), the registered
 link-up input of its synchronizer (DR-58), the crossing limit of half a core
-period (DR-59), coverage exclusions named by declaration, and the interface
-note's open points. The changed units were laid out and proved again, and
-``make synth``, ``make synth-pnr``, ``make gate`` and ``make gate-pnr`` ran
-on it. ``make regress`` was not run on this tree and it carries no tag.
+period (DR-59), coverage exclusions named by declaration, the interface
+note's open points, the ingress input slots, the count of frames given up
+after they have left the queues, and the buffer manager's registered
+corrected-word sum. ``.ci/run`` passed on the tree before the last of these,
+which ran with the buffer manager's unit tests and the seven top-level ECC
+tests only. ``make regress`` was not run on this tree and it carries no tag.
